@@ -97,6 +97,8 @@ port               dir   width       reset  meaning
 =================  ====  ==========  =====  ==================================================
 
 ``done_illegal`` and ``done_error`` are 0 whenever ``done_valid`` is 0.
+Each job's done is one cycle wide; the dones of two jobs can fall in
+consecutive cycles (a job without transfer queued behind one that finishes).
 ``busy`` is low in the cycle of a job's done pulse unless another descriptor is
 active or waiting.
 
@@ -256,7 +258,10 @@ otherwise. B is never reached in 16->8 (D leaves 10100 for 01111), so only its
 10000 first). A is reached only as the 14->8 preset.
 
 Terminal state: ``00000`` in 14->8 and 16->8, ``10000`` in 12->8. A step in the
-terminal state holds it. The *last step* is the one from ``00001`` (14->8,
+terminal state holds it. In 12->8 any state with Q4 = 0 also counts as terminal:
+no 12->8 sequence reaches one, but from there the pair could never climb back
+to ``10000`` and an upset would hang the engine. With that rule every state of
+every mode reaches a terminal state within 19 steps. The *last step* is the one from ``00001`` (14->8,
 16->8) or ``10001`` (12->8) into the terminal state.
 
 State sequences
@@ -445,10 +450,11 @@ Last step into the terminal state      The counter steps, the data does not    1
                                                                                MSL 3. The maps number bits from 0.
 Codes of the notes' state table        The 10-bit code is the pair Q4 Q3       "01 101xxxx" is pair 01 and byte 0101xxxx;
                                        and then the byte, gaps are 0.          "1111xxxxxx" is pair 11 and byte 11xxxxxx.
-Unreachable states (11111, 0x000       Not produced; the checker asserts the   They have no map row. The toggle equations
-with x in 14/16 mode outside the       counter stays in its mode's sequence.   still define a next state for them, so the
-sequence, and the rest)                                                        counter never locks up; the next load
-                                                                               presets it.
+Unreachable states (11111 and any      Not produced; the checker asserts the   They have no map row. The toggle equations
+state off its mode's sequence)         counter stays in its mode's sequence.   still define a next state for them and,
+                                                                               with 12->8's Q4 = 0 rule, each reaches a
+                                                                               terminal state, so an upset cannot hang
+                                                                               the engine; the next load presets it.
 Word of zero                           MSL 0 row in every mode: byte 0.        MSL is undefined for zero; the count runs to
                                                                                the terminal state and all mantissa bits
                                                                                are 0.
@@ -503,7 +509,7 @@ Job model
   ==============================  ================================================
   descriptor                      result
   ==============================  ================================================
-  mode 3 (reserved)               done with ``done_error``, nothing read or written
+  mode 3 (reserved), any count    done with ``done_error``, nothing read or written
   count above 2^ADDR_W            done with ``done_error``, nothing read or written
   count 0                         done, no error, nothing read or written
   otherwise                       ``count`` words read, ``count`` bytes written
@@ -620,7 +626,8 @@ Unit interfaces
 
 ``fc_state_counter``: ``clk``, ``rst_n``; in ``en_cnt_load``, ``en_cnt_mode[1:0]``
 (mode at load), ``en_cnt_step``; out ``sc_state[4:0]``, ``sc_terminal``,
-``sc_last_step`` (a step now enters the terminal state). Load wins over step.
+``sc_last_step`` (the state is not terminal and its next state is; it does
+not depend on ``en_cnt_step``). Load wins over step.
 Reset state ``00000`` with mode 14->8.
 
 ``fc_engine``: ``clk``, ``rst_n``; in ``fe_word_valid``, ``fe_word[15:0]``,
@@ -706,10 +713,14 @@ Checkers
 ================================  ============================================================
 checker (bound)                   properties
 ================================  ============================================================
-``fc_engine_checker``             counter only in its mode's sequence states; steps per word
-                                  at most the mode's maximum; output byte and flag stable
-                                  while valid and not taken; no output without a loaded word;
-                                  no load while busy and not stopping
+``fc_counter_checker``            counter only in its mode's sequence states; preset after
+                                  load; each step to the next state of the sequence; steps
+                                  per word at most the mode's maximum; terminal holds;
+                                  ``sc_terminal`` and ``sc_last_step`` agree with the state
+``fc_engine_checker``             output byte and flag stable while valid and not taken; no
+                                  output without a loaded word; at most one word in the
+                                  engine and one byte waiting; clocks per word within the
+                                  mode's worst case; no load while shifting
 ``fc_port_checker``               job fields stable while valid and not ready (reported);
                                   read request and address stable until grant; at most one
                                   read outstanding; ``rd_valid`` only with a read outstanding
