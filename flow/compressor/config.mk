@@ -1,0 +1,42 @@
+# config.mk: OpenROAD flow settings for fast_compressor on IHP SG13G2 at 50 MHz.
+# Paths are taken from this file's own location, so any clone and build folder work.
+
+FC_FLOW_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+FC_ROOT := $(abspath $(FC_FLOW_DIR)/../..)
+FC_FILE_LIST := $(FC_ROOT)/rtl/compressor/compressor.f
+
+# The RTL file list is the one the simulators use; comments (// or #) are dropped.
+ifeq ($(wildcard $(FC_FILE_LIST)),)
+  $(error file list $(FC_FILE_LIST) not found)
+endif
+FC_LIST_FILES := $(filter %.v,$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(FC_FILE_LIST)))
+FC_SOURCES := $(foreach src,$(FC_LIST_FILES),$(if $(filter /%,$(src)),$(src),$(FC_ROOT)/$(src)))
+ifeq ($(strip $(FC_SOURCES)),)
+  $(error no Verilog source in $(FC_FILE_LIST))
+endif
+FC_MISSING := $(filter-out $(wildcard $(FC_SOURCES)),$(FC_SOURCES))
+ifneq ($(strip $(FC_MISSING)),)
+  $(error sources in $(FC_FILE_LIST) not found: $(FC_MISSING))
+endif
+
+export DESIGN_NAME = fast_compressor
+export PLATFORM = ihp-sg13g2
+
+export VERILOG_FILES = $(FC_SOURCES)
+export VERILOG_INCLUDE_DIRS = $(FC_ROOT)/rtl/compressor $(FC_ROOT)/rtl/common
+export SDC_FILE = $(FC_FLOW_DIR)/constraint.sdc
+
+# Same SystemVerilog front end (slang) as lint, so both read the sources alike.
+export SYNTH_HDL_FRONTEND = slang
+# Skip the generic ABC pass inside Yosys's synth; the flow's Liberty-aware ABC maps the cells.
+export SYNTH_ARGS = -noabc
+# Time every path at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) library corners.
+export CORNERS = slow fast
+
+# A 200 um core, so the synthesized cells (make pnr's synthesis report) fill under half of
+# it; a 20 um margin holds IHP's power ring. Corners sit on the site grid (0.48 um sites,
+# 3.78 um rows), so the floorplan keeps them as written.
+export DIE_AREA = 0 0 240 240
+export CORE_AREA = 20.16 22.68 219.84 219.24
+# Cluster the cells above their utilization, leaving room for repair and hold buffers.
+export PLACE_DENSITY = 0.60
