@@ -1,0 +1,139 @@
+# Makefile: lint, test, perf and elab of the FAST compressor; pnr runs the release flow.
+# Run from the repository root. Build products go to build/, logs to build/logs/.
+
+B     := build
+LOGS  := $(B)/logs
+FLIST := rtl/compressor/compressor.f
+T     := tests/compressor
+INCS  := -Irtl/compressor -Irtl/common -I$(T)
+TOP   := fast_compressor
+
+# Wall-clock limit of one simulation run, in seconds, behind each testbench's cycle watchdog.
+export RUN_TIMEOUT ?= 600
+# Seed of the random-initial-state build; +seed=<n> is passed only when SEED is set.
+XSEED ?= 1
+SEED  ?=
+# Known issues: sim:test pairs that still run and are reported but do not fail the exit code.
+KNOWN_FAIL :=
+
+# Testbenches, their own files after the reference model package, their checkers and tests.
+PKG := $(T)/fc_ref_pkg.sv
+TBS := tb_fast_compressor tb_fc_engine tb_fc_state_counter
+FILES_tb_fc_state_counter := $(T)/tb_fc_state_counter.sv
+FILES_tb_fc_engine        := $(T)/tb_fc_engine.sv
+FILES_tb_fast_compressor  := $(T)/fc_mem_model.sv $(T)/fc_sink_model.sv \
+    $(wildcard $(T)/fc_scoreboard.sv) $(T)/tb_fast_compressor.sv
+UNIT_CHECKERS := $(T)/fc_counter_checker.sv $(T)/fc_engine_checker.sv $(T)/fc_unit_bind.sv
+CHECKERS_tb_fc_state_counter := $(UNIT_CHECKERS)
+CHECKERS_tb_fc_engine        := $(UNIT_CHECKERS)
+CHECKERS_tb_fast_compressor  := $(UNIT_CHECKERS) $(T)/fc_port_checker.sv $(T)/fc_top_bind.sv
+TESTS_tb_fc_state_counter := counter_sequences
+TESTS_tb_fc_engine        := engine_exhaustive engine_backpressure engine_reset
+TESTS_tb_fast_compressor  := top_exhaustive top_corners top_jobs top_random top_reset top_perf
+XTESTS_tb_fast_compressor := top_xinit
+
+# Runs as sim/test: each test in Icarus and Verilator, the XTESTS in the random-initial-state
+# Verilator build. Icarus runs, the longest, come first so that make -j starts them first.
+TESTS := $(foreach tb,$(TBS),$(TESTS_$(tb)))
+RUNS  := $(addprefix icarus/,$(TESTS)) $(addprefix verilator/,$(TESTS)) \
+    $(foreach tb,$(TBS),$(addprefix verilator-xinit/,$(XTESTS_$(tb))))
+tb_of = $(firstword $(foreach tb,$(TBS),$(if $(filter $(1),$(TESTS_$(tb)) $(XTESTS_$(tb))),$(tb))))
+
+SOURCES  := $(wildcard rtl/*/*.v rtl/*/*.vh $(FLIST) $(T)/*.sv $(T)/*.svh)
+FMT      := $(wildcard rtl/*/*.v rtl/*/*.vh tests/*/*.sv tests/*/*.svh tests/*/*.v)
+VERILATE := verilator --binary --timing --assert -j 0 $(INCS)
+SEEDARG   = $(if $(SEED),+seed=$(SEED))
+RUN_verilator       = $(B)/verilator/$(2)/V$(2) +test=$(1) $(SEEDARG)
+RUN_verilator-xinit = $(B)/verilator-xinit/$(2)/V$(2) +test=$(1) $(SEEDARG) \
+    +verilator+rand+reset+2 +verilator+seed+$(XSEED)
+RUN_icarus          = vvp -n $(B)/icarus/$(2)/$(2).vvp +test=$(1) $(SEEDARG)
+
+# Fails with a clear message when a tool is not on PATH.
+need = @for tool in $(1); do \
+    command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+# Compiles; the stamp 'built' marks success. A build error is recorded, and its runs fail.
+compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $*"; \
+    if $(2) >$(LOGS)/build.$(1).$*.log 2>&1; then touch $@; \
+    else echo "BUILD FAILED $(1) $*: see $(LOGS)/build.$(1).$*.log"; fi
+
+export TMPDIR ?= /tmp
+
+.PHONY: help lint test perf elab pnr clean $(addprefix run/,$(RUNS))
+help:
+	@echo "make lint test elab   CI: lint, every simulation run, Yosys elaboration checks"
+	@echo "make perf             clocks per word (engine) and per job (top level), Verilator"
+	@echo "make pnr              release flow to routed layout (needs FLOW_HOME)"
+	@echo "make clean            remove $(B)/"
+	@echo "variables: SEED=<n> overrides every test's default seed; XSEED=<n> ($(XSEED))"
+
+lint:
+	$(call need,verilator slang verible-verilog-format)
+	@test -n "$(FMT)" || { echo "lint: no source files found"; exit 1; }
+	verilator --lint-only -Wall $(INCS) rtl/lint_waivers.vlt -f $(FLIST) --top-module $(TOP)
+	slang -q -Wextra -Werror -f $(FLIST) --top $(TOP)
+	@echo "fc_defs.vh on its own, outside any module:"
+	verilator --lint-only -Wall rtl/lint_waivers.vlt rtl/compressor/fc_defs.vh
+	slang -q -Wextra -Werror -Wno-missing-top rtl/compressor/fc_defs.vh
+	@echo "verible-verilog-format --verify: $(words $(FMT)) files under rtl/ and tests/"
+	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
+	@echo "lint: clean"
+
+# Verilator builds carry the bound checkers; Icarus builds leave them out.
+VL_FILES = -f $(FLIST) $(PKG) $(CHECKERS_$*) $(FILES_$*)
+$(B)/verilator/%/built: $(SOURCES)
+	$(call compile,verilator,$(VERILATE) --top-module $* -Mdir $(@D) $(VL_FILES))
+$(B)/verilator-xinit/%/built: $(SOURCES)
+	$(call compile,verilator-xinit,$(VERILATE) --x-initial unique --x-assign unique \
+	    --top-module $* -Mdir $(@D) $(VL_FILES))
+$(B)/icarus/%/built: $(SOURCES)
+	$(call compile,icarus,iverilog -g2012 $(INCS) -s $* -o $(@D)/$*.vvp \
+	    -f $(FLIST) $(PKG) $(FILES_$*))
+
+.SECONDEXPANSION:
+$(addprefix run/,$(RUNS)): run/%: $(B)/$$(*D)/$$(call tb_of,$$(*F))/built
+	@tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $< \
+	    $(call RUN_$(*D),$(*F),$(call tb_of,$(*F)))
+
+# The closing line counts every run; only failures outside KNOWN_FAIL fail the exit code.
+test: $(addprefix run/,$(RUNS))
+	@pass=0; fail=0; known=; bad=; \
+	for run in $(RUNS); do \
+	  pair=$$(echo $$run | tr / :); res=$(LOGS)/$$(echo $$run | tr / .).res; \
+	  if grep -qx "PASS $$pair" $$res 2>/dev/null; then pass=$$((pass + 1)); continue; fi; \
+	  fail=$$((fail + 1)); \
+	  case " $(KNOWN_FAIL) " in *" $$pair "*) known="$$known $$pair";; *) bad="$$bad $$pair";; esac; \
+	done; \
+	[ -z "$$bad" ] || echo "failing:$$bad"; \
+	[ -z "$$known" ] || echo "known issues failing:$$known"; \
+	for pair in $(KNOWN_FAIL); do \
+	  case " $$known " in *" $$pair "*) ;; *) echo "known issue not failing now: $$pair";; esac; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ -z "$$bad" ]
+
+perf: run/verilator/engine_exhaustive run/verilator/top_perf
+	@for test in engine_exhaustive top_perf; do \
+	  log=$(LOGS)/verilator.$$test; \
+	  grep -qx "PASS verilator:$$test" $$log.res || { echo "perf: $$test failed"; exit 1; }; \
+	  grep -E '^(CLOCKS|PERF)' $$log.log || { echo "perf: $$test printed no figures"; exit 1; }; \
+	done
+
+# No latch, combinational loop, undriven or multiply driven net, or register initial value.
+ELAB_SCRIPT := read_slang -f $(FLIST); hierarchy -check -top $(TOP); proc; flatten; \
+    select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_SR_*; \
+    scc -select; select -assert-none %; select -clear; check -assert; \
+    select -assert-none a:init; opt; tee -q -o $(B)/elab.stat stat
+elab:
+	$(call need,yosys)
+	@mkdir -p $(LOGS)
+	yosys -q -l $(LOGS)/elab.log -p '$(ELAB_SCRIPT)'
+	@echo "elab: no latch, loop, undriven or multiply driven net, or initial value in $(TOP)"
+	@grep -E '^ +[0-9]+ +cells$$' $(B)/elab.stat
+
+# Release flow, not run by CI; the flow writes relative folders, so it runs inside build/pnr.
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(B)/pnr
+	cd $(B)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/compressor/config.mk
+
+clean:
+	rm -rf $(B)

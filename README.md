@@ -1,0 +1,137 @@
+# word-pack: FAST compressor
+
+A bit-true rebuild, in Verilog-2005, of the 1993 FAST particle-count data compressor. A job
+names a run of 16-bit count words in an accumulation memory; the block reads each word over
+a request/grant read port, reduces it to one 8-bit quasi-log code with a single serial
+engine (a shift register steered by a 5-bit cyclic state counter) and writes the code byte
+over a request/grant write port. Three modes, chosen per job and held for the job: 14->8,
+16->8 and 12->8 (BBF). The bytes follow *FAST Compression Maps* (D. W. Curtis, 7 April 1993);
+where the maps leave a gap, the specification settles it (`doc/compressor.rst`, section
+"Settled gaps").
+
+## Ports in brief
+
+Parameter `ADDR_W` (default 10). One clock `clk` (50 MHz), active-low reset `rst_n`
+(asynchronous assert, synchronized release). Every output comes from a flop.
+
+| group | ports | role |
+| --- | --- | --- |
+| job | `job_valid`, `job_ready`, `job_mode`, `job_src_addr`, `job_dst_addr`, `job_count` | descriptor handshake: mode, first word, first byte, word count |
+| done | `done_valid`, `done_illegal`, `done_error`, `busy` | one done pulse per accepted job, in order, with its status |
+| read | `rd_req`, `rd_addr`, `rd_gnt`, `rd_data`, `rd_valid` | count words from the accumulation memory, one read outstanding |
+| write | `wr_req`, `wr_addr`, `wr_data`, `wr_illegal`, `wr_last`, `wr_gnt` | code bytes to the sink |
+
+The full port table, timing diagrams, job model, reset behaviour and the test plan are in
+the specification, `doc/compressor.rst`.
+
+## Build and test
+
+Run from the repository root; everything is built under `build/` (logs in `build/logs/`).
+
+    make lint test elab    # what CI runs (.ci/run)
+    make perf              # clocks per word and per job, Verilator
+    make pnr               # release flow only, not per landing; needs FLOW_HOME
+    make clean
+
+- `make lint`: Verilator `--lint-only -Wall` on the RTL of `rtl/compressor/compressor.f` with
+  the waivers of `rtl/lint_waivers.vlt` (each with its reason); slang with `-Wextra -Werror`
+  on the same file list; Verible's format check (`.verible-format`) on every `.v`, `.vh` and
+  `.sv` file under `rtl/` and `tests/`. A missing tool fails the target.
+- `make test`: builds each testbench in Verilator (with `--assert` and the bound checkers)
+  and in Icarus (the bound checkers and bind files are compiled in Verilator builds only),
+  plus a Verilator build of `tb_fast_compressor` from random initial state
+  (`--x-initial unique --x-assign unique`, run with `+verilator+rand+reset+2`). Every
+  (simulator, test) pair runs on its test's fixed default seed under a 600 s time limit. A
+  run passes only if it exits 0, prints `RESULT: PASS <test>` and prints no failure or error
+  line; a build error, a crash, a time-out or a missing result line is a failure. The last
+  line is `N passed, N failed`; the target fails if any run outside `KNOWN_FAIL` fails.
+  `make test SEED=<n>` passes `+seed=<n>` to every run; `XSEED=<n>` sets the Verilator seed
+  of the random-initial-state run.
+- `make perf`: runs `engine_exhaustive` and `top_perf` in Verilator and prints their
+  `CLOCKS` and `PERF` lines.
+- `make elab`: Yosys reads the file list with `read_slang`, flattens `fast_compressor` and
+  fails on any latch, combinational loop, undriven or multiply driven net, or register
+  initial value; it prints the cell count after `opt`.
+- `make pnr`: the OpenROAD flow (`$FLOW_HOME`) with `flow/compressor/config.mk`, run inside
+  `build/pnr`, for IHP SG13G2 at 50 MHz.
+
+| simulator | testbench | tests |
+| --- | --- | --- |
+| Verilator, Icarus | `tb_fc_state_counter` | `counter_sequences` |
+| Verilator, Icarus | `tb_fc_engine` | `engine_exhaustive`, `engine_backpressure`, `engine_reset` |
+| Verilator, Icarus | `tb_fast_compressor` | `top_exhaustive`, `top_corners`, `top_jobs`, `top_random`, `top_reset`, `top_perf` |
+| Verilator, random initial state | `tb_fast_compressor` | `top_xinit` |
+
+A test is chosen with `+test=<name>` and its seed with `+seed=<n>`; it ends with one line
+`RESULT: PASS <test>` or `RESULT: FAIL <test> <reason>`. What each test does is in the
+specification, section "Test plan".
+
+## Layout
+
+    rtl/common/            wp_reset_sync.v, the reset synchronizer wrapper
+    rtl/compressor/        the block's units, fc_defs.vh (shared constants), compressor.f
+    rtl/lint_waivers.vlt   Verilator lint waivers, each with its reason
+    tests/compressor/      testbenches, reference model package, memory and sink models,
+                           bound checkers and their bind files
+    tests/run_test.sh      runs one simulation under a time limit and records its verdict
+    flow/compressor/       OpenROAD flow settings and timing constraints
+    doc/compressor.rst     the specification
+    Makefile, .ci/run      build targets; CI entry point
+
+## Status
+
+What has run, and where the figures come from:
+
+- All seven units are in RTL and wired at the top level; `make lint` and `make elab` are clean.
+- `make test`: 21 runs (10 tests in Icarus, the same 10 in Verilator with the bound
+  checkers, `top_xinit` from random initial state), all passing. Every 16-bit word of every
+  mode is checked against the table model, through the engine alone (`engine_exhaustive`)
+  and through the top level (`top_exhaustive`).
+- Clocks per word (`make perf`, `engine_exhaustive`): worst case 12 (14->8), 14 (16->8),
+  8 (12->8), as the specification's "Clocks per word" table. Per job (`make perf`,
+  `top_perf`, grant every cycle, data one cycle after grant, words of zero): first byte
+  posted at clock 17 / 19 / 13 and a 64-word job done at 774 / 902 / 518 clocks, against the
+  requirement of 20 per word. A one-word 16->8 job is done at clock 20, on the limit.
+- `make pnr` has been run on this RTL (IHP SG13G2, 20 ns clock, 30% I/O delays): routed with
+  no router DRC violation and no negative setup or hold slack at the slow and fast corners.
+  The target runs the flow but does not yet check those results itself (see below).
+- Not built yet: the `coverage`, `formal` and `mutants` targets, and the gate-level
+  simulation of the synthesized netlist.
+
+## Known issues
+
+Runs listed here as `sim:test` are also in the Makefile's `KNOWN_FAIL`: they still run and
+are reported, and the closing line counts them, but they do not fail `make test`. No run
+is listed there now.
+
+- `make pnr` passes whatever the layout's slack, DRC count or unrouted nets: the stock flow
+  exits 0 on a failing layout and the target adds no check of its reports.
+- Hold slack at the fast corner is +0.127 ns (between the reset synchronizer's flops), the
+  thinnest margin of the layout; the flow sets no extra hold margin.
+- The flow's final report flags a clock-buffer fanout of 16 against a limit of 8
+  (`clkbuf_0_clk`); timing is met, the flag is not among the sign-off criteria.
+- The checkers' no-X properties cannot fire: Verilator is two-state, and Icarus builds
+  leave the checkers out. X after reset is caught only by the testbenches' value checks in
+  the Icarus runs, which start from X.
+- The port checker's "one done per accepted job" is a safety check (no extra and no missing
+  done once `busy` is low); a hang with `busy` high is left to each test's cycle watchdog.
+  The checkers also skip about one clock after each reset, so that a reset pulse shorter
+  than a clock is not mistaken for a held request being dropped.
+- `top_xinit` runs on one Verilator seed of random initial state.
+- A stream of words that stop at once (MSL 13 in 14->8) costs about 3 clocks per word,
+  set by the one outstanding read; this is worked out from the design, not measured.
+
+## Tools
+
+| tool | version | used by |
+| --- | --- | --- |
+| Verilator | 5.052 | `lint`, `test`, `perf` |
+| Icarus Verilog | 13.0 | `test` |
+| slang | 11.0.0 | `lint` |
+| Yosys (with `read_slang`) | 0.69 | `elab` |
+| Verible (`verible-verilog-format`) | build of 2026-06-09 | `lint` |
+| GNU make, g++, coreutils `timeout` | make 4.4.1, g++ 12.4 | all targets |
+| OpenROAD flow scripts, IHP SG13G2 kit | as installed in `$FLOW_HOME`, `$PDK_ROOT` | `pnr` |
+
+The EDA tools are expected on `PATH` at these versions; `.ci/run` checks for each and
+installs only make, g++ and coreutils from the distribution when they are missing.
