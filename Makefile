@@ -94,7 +94,8 @@ $(addprefix run/,$(RUNS)): run/%: $(B)/$$(*D)/$$(call tb_of,$$(*F))/built
 	@tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $< \
 	    $(call RUN_$(*D),$(*F),$(call tb_of,$(*F)))
 
-# The closing line counts every run; only failures outside KNOWN_FAIL fail the exit code.
+# Prints the clocks-per-word and per-job figures, then the closing line, which counts every
+# run; only failures outside KNOWN_FAIL fail the exit code.
 test: $(addprefix run/,$(RUNS))
 	@pass=0; fail=0; known=; bad=; \
 	for run in $(RUNS); do \
@@ -102,6 +103,10 @@ test: $(addprefix run/,$(RUNS))
 	  if grep -qx "PASS $$pair" $$res 2>/dev/null; then pass=$$((pass + 1)); continue; fi; \
 	  fail=$$((fail + 1)); \
 	  case " $(KNOWN_FAIL) " in *" $$pair "*) known="$$known $$pair";; *) bad="$$bad $$pair";; esac; \
+	done; \
+	for run in verilator/engine_exhaustive verilator/top_perf; do \
+	  grep -hE '^(CLOCKS|PERF) ' $(LOGS)/$$(echo $$run | tr / .).log 2>/dev/null \
+	    || echo "no figures from $$run"; \
 	done; \
 	[ -z "$$bad" ] || echo "failing:$$bad"; \
 	[ -z "$$known" ] || echo "known issues failing:$$known"; \

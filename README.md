@@ -43,8 +43,9 @@ Run from the repository root; everything is built under `build/` (logs in `build
   (`--x-initial unique --x-assign unique`, run with `+verilator+rand+reset+2`). Every
   (simulator, test) pair runs on its test's fixed default seed under a 600 s time limit. A
   run passes only if it exits 0, prints `RESULT: PASS <test>` and prints no failure or error
-  line; a build error, a crash, a time-out or a missing result line is a failure. The last
-  line is `N passed, N failed`; the target fails if any run outside `KNOWN_FAIL` fails.
+  line; a build error, a crash, a time-out or a missing result line is a failure. Before
+  the closing line it prints the `CLOCKS` and `PERF` figures of the Verilator runs of
+  `engine_exhaustive` and `top_perf`. The last line is `N passed, N failed`; the target fails if any run outside `KNOWN_FAIL` fails.
   `make test SEED=<n>` passes `+seed=<n>` to every run; `XSEED=<n>` sets the Verilator seed
   of the random-initial-state run.
 - `make perf`: runs `engine_exhaustive` and `top_perf` in Verilator and prints their
