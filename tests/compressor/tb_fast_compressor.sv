@@ -15,8 +15,10 @@ module tb_fast_compressor;
   localparam integer EXP_DEPTH = 4 * MEM_WORDS;
   localparam integer OFFER_DEPTH = 512;
   localparam integer PAD_W = 32 - ADDR_W - 1;
-  // Edges after rst_n rises within which job_ready must come up (two-flop release plus slack).
-  localparam integer READY_WINDOW = 8;
+  // rst_n rises between edges; the two-flop synchronizer releases at the 2nd edge after it and
+  // job_ready's flop rises at the 3rd, so this monitor, which reads the values from before each
+  // edge's update, first sees job_ready high at the 4th edge.
+  localparam integer READY_EDGE = 4;
   // Longest time without a handshake while work is pending; hold-offs are at most 400 cycles.
   localparam integer STALL_LIMIT = 4000;
   // Specification targets: first byte within 20 clocks, done within 20 x N clocks.
@@ -479,10 +481,10 @@ module tb_fast_compressor;
 
       // job_ready: comes up after reset release; then low exactly while the slot is full.
       if (!tb_ready_up) begin
-        if (job_ready === 1'b1) tb_ready_up = 1'b1;
-        else if (tb_release_edges > READY_WINDOW) begin
-          $display("ERROR: cycle %0d: job_ready still low %0d edges after reset release", tb_cycle,
-                   tb_release_edges);
+        if (job_ready === 1'b1 && tb_release_edges == READY_EDGE) tb_ready_up = 1'b1;
+        else if (job_ready !== 1'b0 || tb_release_edges >= READY_EDGE) begin
+          $display("ERROR: cycle %0d: job_ready %b at edge %0d after reset release, high at %0d",
+                   tb_cycle, job_ready, tb_release_edges, READY_EDGE);
           tb_fail("ready_after_reset");
         end
       end else begin
