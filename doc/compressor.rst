@@ -87,6 +87,8 @@ port               dir   width       reset  meaning
 ``rd_data``        in    16          --     read data, taken where ``rd_valid`` is high
 ``rd_valid``       in    1           --     one per granted read, one or more cycles after
                                             the grant; ignored with no read outstanding
+                                            (a read is outstanding from its grant edge on,
+                                            so an answer in the grant cycle is lost)
 ``wr_req``         out   1           0      write request, held until granted
 ``wr_addr``        out   ADDR_W      0      byte address
 ``wr_data``        out   8           0      code byte
@@ -143,8 +145,8 @@ Done of a job of N words (last write posted at Eg)::
    done_*      ======<ST >=======    status valid with the pulse, 0 otherwise
    busy        ‾‾‾‾‾‾\___________    (nothing queued)
 
-Rejected or empty job accepted at E0: ``done_valid`` pulses at E1 (sampled
-high at E1's following edge), nothing is read or written.
+Rejected or empty job accepted at E0 by an idle block: ``done_valid`` is set
+at E1 and sampled high at E2; nothing is read or written.
 
 The three maps
 ==============
@@ -515,9 +517,9 @@ Job model
   otherwise                       ``count`` words read, ``count`` bytes written
   ==============================  ================================================
 
-* ``done_valid`` pulses once per accepted job, in acceptance order: in the
-  cycle after the last write grant, or in the cycle after activation for a
-  job with no transfer. ``done_illegal`` is high if any byte of the job was
+* ``done_valid`` pulses once per accepted job, in acceptance order. It is
+  sampled high at the edge after the last write grant, or, for a job with no
+  transfer, at the second edge after its activation. ``done_illegal`` is high if any byte of the job was
   written with ``wr_illegal``.
 
 Flow control and ordering
@@ -554,7 +556,9 @@ reset arrives               effect
 block idle                  ``job_ready`` low in reset, high again after release
 descriptor waiting          descriptor dropped, no done
 read requested or           request drops; a later ``rd_valid`` finds nothing outstanding
-outstanding                 and is ignored
+outstanding                 and is ignored. The memory is reset with the block: an answer
+                            to a read granted before the reset must not come after the
+                            next read is granted, or it is taken as that read's data
 engine loading / shifting   the word is discarded; no byte is written for it
 byte in engine or store     ``wr_req`` drops; the byte is never written
 job active                  job dropped, no done, ``busy`` low

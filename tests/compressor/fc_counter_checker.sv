@@ -175,16 +175,16 @@ module fc_counter_checker (
   assert property (@(posedge clk) disable iff (cc_off) sc_terminal == cc_terminal)
   else $error("fc_counter_checker: a_terminal_flag: sc_terminal disagrees with the state");
 
-  // The interface text allows sc_last_step with or without the step folded
-  // in, so it is checked both ways against the state before the terminal one.
+  // sc_last_step depends on the state alone: high exactly in the state before
+  // the terminal one, whatever the step and load inputs do.
   a_last_step_state :
   assert property (@(posedge clk) disable iff (cc_off) sc_last_step |-> sc_state ==
       cc_prelast_state)
   else $error("fc_counter_checker: a_last_step_state: sc_last_step outside the last-step state");
 
   a_last_step_flag :
-  assert property (@(posedge clk) disable iff (cc_off) cc_step_only && sc_state ==
-      cc_prelast_state |-> sc_last_step)
+  assert property (@(posedge clk) disable iff (cc_off) sc_state == cc_prelast_state |->
+      sc_last_step)
   else $error("fc_counter_checker: a_last_step_flag: last step without sc_last_step");
 
   a_reset_state :

@@ -176,10 +176,12 @@ module tb_fc_engine;
       if (clocks < clocks_min) clocks_min = clocks;
       if (clocks > clocks_max) clocks_max = clocks;
       if (clocks != spec_clocks(sb_mode[index], sb_word[index])) begin
+        // Every word's count must match its row's place in the sequence, not only the maximum.
         clocks_off_spec = clocks_off_spec + 1;
+        errors          = errors + 1;
         if (clocks_off_spec <= 4)
           $display(
-              "INFO: mode %s word %04h: %0d clocks, the specification's sequence gives %0d",
+              "ERROR: mode %s word %04h: %0d clocks, the specification's sequence gives %0d",
               mode_name(
                   sb_mode[index]
               ),

@@ -183,8 +183,8 @@ module tb_fc_state_counter;
   endtask
 
   // Outputs against the TB's position in the specification's sequence. sc_last_step is checked
-  // only where a step is requested without a load: the specification defines it as "a step now
-  // enters the terminal state" and does not say its value without a step.
+  // every cycle: the specification defines it from the state alone (not terminal, and the next
+  // state is), whatever en_cnt_step and en_cnt_load do.
   task automatic check_outputs;
     logic [FC_STATE_W-1:0] want_state;
     logic                  want_terminal;
@@ -214,7 +214,7 @@ module tb_fc_state_counter;
                    sc_terminal,
                    want_terminal
                    ));
-    if (en_cnt_step && !en_cnt_load && sc_last_step !== want_last)
+    if (sc_last_step !== want_last)
       report_error($sformatf(
                    "mode %s step %0d: sc_last_step %b, expected %b",
                    mode_name(
