@@ -444,6 +444,10 @@ module tb_fast_compressor;
         tb_job_head   = (tb_job_head + 1) % JOB_DEPTH;
         tb_jobs_live  = tb_jobs_live - 1;
         tb_done_total = tb_done_total + 1;
+        // A waiting job without transfer became active at the edge that finished this one, so
+        // its own done is sampled one edge after this one.
+        if (tb_jobs_live > 0 && !tb_job_transfer[tb_job_head])
+          tb_job_done_due[tb_job_head] = tb_cycle + 1;
         if (!tb_job_transfer[tb_mon_job]) begin
           // The next job may start at this done edge or at the edge that raised it.
           tb_unfinished     = tb_unfinished - 1;
