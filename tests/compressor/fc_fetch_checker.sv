@@ -1,0 +1,116 @@
+// fc_fetch_checker.sv: bound checker of fc_fetch's ports, written from the specification.
+// It restates as concurrent SVA, for Verilator, the properties that formal/compressor proves,
+// and checks as assertions what those proofs assume of the neighbouring units.
+// fc_fetch_checker: one read outstanding, requests held, a place for every returned word.
+module fc_fetch_checker #(
+    parameter integer ADDR_W = 10
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              jc_rd_want,
+    input logic [ADDR_W-1:0] jc_rd_addr,
+    input logic              fe_rd_issue,
+    input logic              rd_req,
+    input logic [ADDR_W-1:0] rd_addr,
+    input logic              rd_gnt,
+    input logic [      15:0] rd_data,
+    input logic              rd_valid,
+    input logic              fe_word_valid,
+    input logic [      15:0] fe_word,
+    input logic              en_word_ready
+);
+  // A reset pulse that falls and rises between two clock edges is not seen at
+  // either edge; these flops stretch it so that an attempt spanning the pulse
+  // is disabled as the reset requires.
+  logic        fk_rst_hit_q;
+  logic        fk_rst_hit2_q;
+  logic        fk_off;
+
+  // Reads granted and not answered; words returned and not yet taken by the engine.
+  logic [ 1:0] fk_out_q;
+  logic [ 1:0] fk_held_q;
+  logic [15:0] fk_held_word_q;
+  logic        fk_post;
+  logic        fk_arrive;
+  logic        fk_deliver;
+
+  assign fk_post    = rd_req && rd_gnt;
+  // A stray rd_valid, with nothing outstanding, returns no word.
+  assign fk_arrive  = rd_valid && (fk_out_q != 2'd0);
+  assign fk_deliver = fe_word_valid && en_word_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fk_out_q  <= 2'd0;
+      fk_held_q <= 2'd0;
+    end else begin
+      if (fk_post && !fk_arrive && (fk_out_q != 2'd3)) fk_out_q <= fk_out_q + 2'd1;
+      else if (!fk_post && fk_arrive) fk_out_q <= fk_out_q - 2'd1;
+      if (fk_arrive && !fk_deliver && (fk_held_q != 2'd3)) fk_held_q <= fk_held_q + 2'd1;
+      else if (!fk_arrive && fk_deliver && (fk_held_q != 2'd0)) fk_held_q <= fk_held_q - 2'd1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fk_arrive && !fk_deliver) fk_held_word_q <= rd_data;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fk_rst_hit_q  <= 1'b1;
+      fk_rst_hit2_q <= 1'b1;
+    end else begin
+      fk_rst_hit_q  <= 1'b0;
+      fk_rst_hit2_q <= fk_rst_hit_q;
+    end
+  end
+
+  assign fk_off = !rst_n || fk_rst_hit_q || fk_rst_hit2_q;
+
+  a_rd_one_outstanding :
+  assert property (@(posedge clk) disable iff (fk_off) fk_out_q <= 2'd1 && (!rd_req || fk_out_q ==
+      2'd0))
+  else $error("fc_fetch_checker: a_rd_one_outstanding: a second read requested or granted");
+
+  a_issue_empty :
+  assert property (@(posedge clk) disable iff (fk_off) fe_rd_issue |-> jc_rd_want && !rd_req &&
+      fk_out_q == 2'd0 && fk_held_q == 2'd0)
+  else $error("fc_fetch_checker: a_issue_empty: request raised with a read out or a word held");
+
+  a_rd_req_rise :
+  assert property (@(posedge clk) disable iff (fk_off) !rd_req |=> rd_req == $past(fe_rd_issue))
+  else $error("fc_fetch_checker: a_rd_req_rise: rd_req rose without fe_rd_issue, or not with it");
+
+  a_rd_addr_load :
+  assert property (@(posedge clk) disable iff (fk_off) fe_rd_issue |=> rd_addr == $past(jc_rd_addr))
+  else $error("fc_fetch_checker: a_rd_addr_load: rd_addr is not the address issued");
+
+  a_rd_req_held :
+  assert property (@(posedge clk) disable iff (fk_off) rd_req && !rd_gnt |=> rd_req && $stable(
+      rd_addr
+  ))
+  else $error("fc_fetch_checker: a_rd_req_held: rd_req or rd_addr changed before the grant");
+
+  // Returned data always has a place: the engine or the empty buffer.
+  a_word_place :
+  assert property (@(posedge clk) disable iff (fk_off) fk_held_q <= 2'd1 && !(fk_arrive &&
+      !en_word_ready && fk_held_q != 2'd0))
+  else $error("fc_fetch_checker: a_word_place: a returned word found the buffer full");
+
+  a_word_valid :
+  assert property (@(posedge clk) disable iff (fk_off) fe_word_valid == (fk_held_q != 2'd0 ||
+      fk_arrive))
+  else $error("fc_fetch_checker: a_word_valid: fe_word_valid without a returned word, or lost");
+
+  a_word_data :
+  assert property (@(posedge clk) disable iff (fk_off) fe_word_valid |-> fe_word == ((fk_held_q !=
+      2'd0) ? fk_held_word_q : rd_data))
+  else $error("fc_fetch_checker: a_word_data: fe_word is not the word returned");
+
+  // Port-level part of the formal stray-rd_valid proof: a stray offers no new word.
+  a_stray_no_word :
+  assert property (@(posedge clk) disable iff (fk_off) rd_valid && fk_out_q == 2'd0 |->
+      fe_word_valid == (fk_held_q != 2'd0))
+  else $error("fc_fetch_checker: a_stray_no_word: a stray rd_valid offered a word");
+
+endmodule
