@@ -26,7 +26,9 @@ FILES_tb_fast_compressor  := $(T)/fc_mem_model.sv $(T)/fc_sink_model.sv \
 UNIT_CHECKERS := $(T)/fc_counter_checker.sv $(T)/fc_engine_checker.sv $(T)/fc_unit_bind.sv
 CHECKERS_tb_fc_state_counter := $(UNIT_CHECKERS)
 CHECKERS_tb_fc_engine        := $(UNIT_CHECKERS)
-CHECKERS_tb_fast_compressor  := $(UNIT_CHECKERS) $(T)/fc_port_checker.sv $(T)/fc_top_bind.sv
+CHECKERS_tb_fast_compressor  := $(UNIT_CHECKERS) $(T)/fc_port_checker.sv $(T)/fc_top_bind.sv \
+    $(T)/fc_fetch_checker.sv $(T)/fc_store_checker.sv $(T)/fc_job_ctrl_checker.sv \
+    $(T)/fc_ctrl_bind.sv
 TESTS_tb_fc_state_counter := counter_sequences
 TESTS_tb_fc_engine        := engine_exhaustive engine_backpressure engine_reset
 TESTS_tb_fast_compressor  := top_exhaustive top_corners top_jobs top_random top_reset top_perf
@@ -40,7 +42,7 @@ RUNS  := $(addprefix icarus/,$(TESTS)) $(addprefix verilator/,$(TESTS)) \
 tb_of = $(firstword $(foreach tb,$(TBS),$(if $(filter $(1),$(TESTS_$(tb)) $(XTESTS_$(tb))),$(tb))))
 
 SOURCES  := $(wildcard rtl/*/*.v rtl/*/*.vh $(FLIST) $(T)/*.sv $(T)/*.svh)
-FMT      := $(wildcard rtl/*/*.v rtl/*/*.vh tests/*/*.sv tests/*/*.svh tests/*/*.v)
+FMT      := $(wildcard rtl/*/*.v rtl/*/*.vh tests/*/*.sv tests/*/*.svh tests/*/*.v formal/*/*.sv)
 VERILATE := verilator --binary --timing --assert -j 0 $(INCS)
 SEEDARG   = $(if $(SEED),+seed=$(SEED))
 RUN_verilator       = $(B)/verilator/$(2)/V$(2) +test=$(1) $(SEEDARG)
@@ -58,10 +60,13 @@ compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $*"; \
 
 export TMPDIR ?= /tmp
 
-.PHONY: help lint test perf elab pnr clean $(addprefix run/,$(RUNS))
+.PHONY: help lint test perf elab coverage formal mutants pnr clean $(addprefix run/,$(RUNS))
 help:
 	@echo "make lint test elab   CI: lint, every simulation run, Yosys elaboration checks"
 	@echo "make perf             clocks per word (engine) and per job (top level), Verilator"
+	@echo "make coverage         line and branch coverage of rtl/ and the cover points, Verilator"
+	@echo "make formal           SymbiYosys proofs and cover points, formal/compressor/*.sby"
+	@echo "make mutants          30 deliberate RTL faults against their killing tests (eqy for equivalents)"
 	@echo "make pnr              release flow to routed layout (needs FLOW_HOME)"
 	@echo "make clean            remove $(B)/"
 	@echo "variables: SEED=<n> overrides every test's default seed; XSEED=<n> ($(XSEED))"
@@ -74,7 +79,7 @@ lint:
 	@echo "fc_defs.vh on its own, outside any module:"
 	verilator --lint-only -Wall rtl/lint_waivers.vlt rtl/compressor/fc_defs.vh
 	slang -q -Wextra -Werror -Wno-missing-top rtl/compressor/fc_defs.vh
-	@echo "verible-verilog-format --verify: $(words $(FMT)) files under rtl/ and tests/"
+	@echo "verible-verilog-format --verify: $(words $(FMT)) files under rtl/, tests/ and formal/"
 	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
 	@echo "lint: clean"
 
@@ -122,6 +127,86 @@ perf: run/verilator/engine_exhaustive run/verilator/top_perf
 	  grep -E '^(CLOCKS|PERF)' $$log.log || { echo "perf: $$test printed no figures"; exit 1; }; \
 	done
 
+# Code and functional coverage, Verilator only: each testbench built with --coverage-line and
+# --coverage-user, with its bound checkers, fc_cover and the exclusions of
+# rtl/coverage_waivers.vlt; every test of the test list on its default seed (SEED is not passed),
+# top_xinit in its random-initial-state build on XSEED; then tests/coverage_report.sh over the
+# data of the passing runs. Verilator 5.052 files each decision arm once, as a line or a branch
+# point: "line" counts procedural blocks, case items and the arms of an if that is followed by an
+# else if or ends such a chain with an explicit else; "branch" counts the then and else arms
+# (implicit else included) of every other if and both arms of every ?:. Continuous assignments
+# without ?: have no points; toggle and expression coverage are not collected.
+COV_RUNS  := $(addprefix coverage/,$(TESTS)) \
+    $(foreach tb,$(TBS),$(addprefix coverage-xinit/,$(XTESTS_$(tb))))
+COV_BUILT := $(foreach tb,$(TBS),$(B)/coverage/$(tb)/built) \
+    $(foreach tb,$(TBS),$(if $(XTESTS_$(tb)),$(B)/coverage-xinit/$(tb)/built))
+COV_FLAGS := --coverage-line --coverage-user
+COV_FILES  = rtl/coverage_waivers.vlt $(VL_FILES) $(T)/fc_cover.sv $(T)/fc_cover_bind.sv
+COV_DAT    = $(B)/coverage-data/$(subst /,.,$(1)).dat
+RUNCOV_coverage       = $(B)/coverage/$(2)/V$(2) +test=$(1)
+RUNCOV_coverage-xinit = $(B)/coverage-xinit/$(2)/V$(2) +test=$(1) \
+    +verilator+rand+reset+2 +verilator+seed+$(XSEED)
+
+.PHONY: $(addprefix cov-run/,$(COV_RUNS))
+$(B)/coverage/%/built: $(SOURCES) rtl/coverage_waivers.vlt
+	$(call compile,coverage,$(VERILATE) $(COV_FLAGS) --top-module $* -Mdir $(@D) $(COV_FILES))
+$(B)/coverage-xinit/%/built: $(SOURCES) rtl/coverage_waivers.vlt
+	$(call compile,coverage-xinit,$(VERILATE) $(COV_FLAGS) --x-initial unique --x-assign unique \
+	    --top-module $* -Mdir $(@D) $(COV_FILES))
+
+# Runs wait for all coverage builds; each starts from no data file, so none is stale.
+$(addprefix cov-run/,$(COV_RUNS)): cov-run/%: $(COV_BUILT)
+	@mkdir -p $(B)/coverage-data; rm -f $(call COV_DAT,$*)
+	@tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $(B)/$(*D)/$(call tb_of,$(*F))/built \
+	    $(call RUNCOV_$(*D),$(*F),$(call tb_of,$(*F))) +verilator+coverage+file+$(call COV_DAT,$*)
+
+# Only passing runs give data; a run failing outside KNOWN_FAIL fails the target, after the report.
+coverage: $(addprefix cov-run/,$(COV_RUNS))
+	$(call need,verilator_coverage)
+	@bad=; dats=; \
+	for run in $(COV_RUNS); do \
+	  pair=$$(echo $$run | tr / :); test=$${run#*/}; \
+	  if grep -qx "PASS $$pair" $(LOGS)/$$(echo $$run | tr / .).res 2>/dev/null; then \
+	    dats="$$dats $(B)/coverage-data/$$(echo $$run | tr / .).dat"; continue; fi; \
+	  case " $(KNOWN_FAIL) " in \
+	    *" verilator:$$test "*|*" verilator-xinit:$$test "*) echo "known issue, data left out: $$pair";; \
+	    *) bad="$$bad $$pair";; esac; \
+	done; \
+	[ -z "$$bad" ] || echo "coverage: FAIL failing runs:$$bad"; \
+	tests/coverage_report.sh $(B)/coverage-report $$dats && [ -z "$$bad" ]
+
+# Each .sby has a prove task (abc pdr, unbounded) and a cover task (smtbmc). A task passes
+# only with sby's PASS status; a failure, an undecided or timed-out task, a missing status
+# or a .sby without tasks fails the target. A bmc task would pass only as bounded, and say so.
+FORMAL_SBY := $(wildcard formal/compressor/*.sby)
+formal:
+	$(call need,sby yosys yosys-abc yices-smt2)
+	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }
+	@mkdir -p $(B)/formal $(LOGS)
+	@bad=; for sby in $(FORMAL_SBY); do \
+	  name=$$(basename $$sby .sby); start=$$(date +%s); \
+	  tasks=$$(sby --dumptasks $$sby); \
+	  [ -n "$$tasks" ] || { echo "$$name: no tasks"; bad="$$bad $$name"; continue; }; \
+	  sby -f -j 2 --prefix $(B)/formal/$$name $$sby >$(LOGS)/formal.$$name.log 2>&1; \
+	  for task in $$tasks; do \
+	    dir=$(B)/formal/$${name}_$$task; status=; \
+	    [ -f $$dir/status ] && read -r status rest <$$dir/status; \
+	    mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2>/dev/null); \
+	    depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2>/dev/null); \
+	    case "$$mode:$$status" in \
+	      prove:PASS) what="proved (unbounded)";; \
+	      bmc:PASS)   what="BOUNDED ONLY: no failure within depth $${depth:-20}, not a proof";; \
+	      cover:PASS) what="every cover point reached within depth $${depth:-20}";; \
+	      *)          what="FAILED: $${status:-no status} (see $(LOGS)/formal.$$name.log)"; \
+	                  bad="$$bad $$name:$$task";; \
+	    esac; \
+	    printf '%-34s %s\n' "$$name:$$task" "$$what"; \
+	  done; \
+	  echo "$$name: $$(($$(date +%s) - start)) s"; \
+	done; \
+	[ -z "$$bad" ] || { echo "formal: failing:$$bad"; exit 1; }; \
+	echo "formal: every task passed"
+
 # No latch, combinational loop, undriven or multiply driven net, or register initial value.
 ELAB_SCRIPT := read_slang -f $(FLIST); hierarchy -check -top $(TOP); proc; flatten; \
     select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_SR_*; \
@@ -133,6 +218,13 @@ elab:
 	yosys -q -l $(LOGS)/elab.log -p '$(ELAB_SCRIPT)'
 	@echo "elab: no latch, loop, undriven or multiply driven net, or initial value in $(TOP)"
 	@grep -E '^ +[0-9]+ +cells$$' $(B)/elab.stat
+
+# Mutation campaign: the deliberate faults of tests/mutants/mutants.tsv, each applied to a copy of
+# rtl/ under $(B)/mutants and run against its killing test (or proved equivalent with eqy).
+# The named tests finish in seconds, so a shorter wall-clock limit keeps a hung mutant cheap.
+mutants:
+	$(call need,iverilog vvp eqy sby yosys yices-smt2)
+	RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh
 
 # Release flow, not run by CI; the flow writes relative folders, so it runs inside build/pnr.
 pnr:

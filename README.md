@@ -28,7 +28,7 @@ the specification, `doc/compressor.rst`.
 
 Run from the repository root; everything is built under `build/` (logs in `build/logs/`).
 
-    make lint test elab    # what CI runs (.ci/run)
+    make lint elab formal mutants coverage test    # what CI runs (.ci/run), test last
     make perf              # clocks per word and per job, Verilator
     make pnr               # release flow only, not per landing; needs FLOW_HOME
     make clean
@@ -53,6 +53,19 @@ Run from the repository root; everything is built under `build/` (logs in `build
 - `make elab`: Yosys reads the file list with `read_slang`, flattens `fast_compressor` and
   fails on any latch, combinational loop, undriven or multiply driven net, or register
   initial value; it prints the cell count after `opt`.
+- `make formal`: every `formal/compressor/*.sby`; each harness has a prove task (abc pdr,
+  unbounded) and a cover task that shows its properties are not vacuous. An undecided or
+  timed-out task fails the target. The same properties run as concurrent SVA in the bound
+  checkers.
+- `make mutants`: the 30 deliberate one-line RTL faults of `tests/mutants/mutants.tsv` (lines
+  drawn once with `shuf`, the command in the table's header), each applied to a copy of
+  `rtl/` under `build/` and run against the test the table names; a fault proved equivalent
+  names its `eqy` configuration instead. Fails on any survivor that is not proved or waived.
+- `make coverage`: Verilator builds with `--coverage-line --coverage-user`, every test on its
+  default seed, then `tests/coverage_report.sh`: line and branch coverage of `rtl/` must each
+  reach 90%, and every cover point of `tests/compressor/fc_cover.sv` (one per cover point of
+  the specification's test plan) must be hit. Exclusions would go in
+  `rtl/coverage_waivers.vlt`, each with its reason; there are none.
 - `make pnr`: the OpenROAD flow (`$FLOW_HOME`) with `flow/compressor/config.mk`, run inside
   `build/pnr`, for IHP SG13G2 at 50 MHz.
 
@@ -72,9 +85,13 @@ specification, section "Test plan".
     rtl/common/            wp_reset_sync.v, the reset synchronizer wrapper
     rtl/compressor/        the block's units, fc_defs.vh (shared constants), compressor.f
     rtl/lint_waivers.vlt   Verilator lint waivers, each with its reason
+    rtl/coverage_waivers.vlt  coverage exclusions, each with its reason (none)
     tests/compressor/      testbenches, reference model package, memory and sink models,
-                           bound checkers and their bind files
+                           bound checkers, cover points and their bind files
+    tests/mutants/         the mutant table, its runner and two eqy configurations
     tests/run_test.sh      runs one simulation under a time limit and records its verdict
+    tests/coverage_report.sh  merges coverage data and checks it
+    formal/compressor/     SymbiYosys harnesses and their .sby files
     flow/compressor/       OpenROAD flow settings and timing constraints
     doc/compressor.rst     the specification
     Makefile, .ci/run      build targets; CI entry point
@@ -96,8 +113,13 @@ What has run, and where the figures come from:
 - `make pnr` has been run on this RTL (IHP SG13G2, 20 ns clock, 30% I/O delays): routed with
   no router DRC violation and no negative setup or hold slack at the slow and fast corners.
   The target runs the flow but does not yet check those results itself (see below).
-- Not built yet: the `coverage`, `formal` and `mutants` targets, and the gate-level
-  simulation of the synthesized netlist.
+- `make coverage`: 40/40 lines and 52/52 branches of `rtl/` (Verilator 5.052's line and
+  branch points; continuous assignments without `?:` have none), all 65 cover points hit.
+- `make formal`: seven harnesses, every property proved unbounded (abc pdr), every cover
+  task reached.
+- `make mutants`: 30 faults, 28 killed by their tests, 2 proved equivalent by `eqy`, none
+  waived.
+- Not built yet: the gate-level simulation of the synthesized netlist.
 
 ## Known issues
 
@@ -119,6 +141,26 @@ is listed there now.
   The checkers also skip about one clock after each reset, so that a reset pulse shorter
   than a clock is not mistaken for a held request being dropped.
 - `top_xinit` runs on one Verilator seed of random initial state.
+- The read port relies on the memory being reset with the block: an answer to a read
+  granted before a reset that comes after the next read is granted is taken as that read's
+  data. The memory model is reset with the block, so no test exercises a memory that is not.
+- A memory that answers in the grant cycle itself hangs the block (the answer is ignored as
+  stray, as the port table says); the port checker reports it only as a stray `rd_valid`.
+- `fc_store`'s same-edge refill (a new byte taken in the cycle its predecessor is granted)
+  is checked by no test: with one read outstanding, bytes never arrive back to back.
+- Only `ADDR_W` = 10 runs in `make test`; the formal harnesses use 3 (top) and 4 (units).
+  The formal harnesses model the asynchronous reset as synchronous (Yosys `async2sync`).
+- Line and branch coverage count no points on continuous assignments, so the counter's
+  toggle enables and job control's descriptor check are measured only by the cover points.
+  The 12->8 rule that ends a word in an off-sequence state (Q4 = 0) is reachable only by an
+  upset; `make formal` proves it, no simulation reaches it.
+- Two mutants are equivalent at the top level: `fc_fetch`'s `fe_arrive` term when clearing
+  its outstanding flag, and `fc_store`'s gating of `st_done_illegal` by `st_done` (job
+  control gates it again). `make mutants` kills only in Icarus, so it does not exercise the
+  bound checkers.
+- The unit testbenches seed `$urandom`, so a seed gives different stimulus in Icarus and in
+  Verilator; the top-level testbench uses its own generator and gives the same stimulus in
+  both.
 - A stream of words that stop at once (MSL 13 in 14->8) costs about 3 clocks per word,
   set by the one outstanding read; this is worked out from the design, not measured.
 
