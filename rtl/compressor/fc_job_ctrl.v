@@ -41,52 +41,52 @@ module fc_job_ctrl #(
   localparam [ADDR_W:0] JC_COUNT_ONE = {{ADDR_W{1'b0}}, 1'b1};
 
   // Pending descriptor slot; the payload is qualified by jc_slot_valid_q.
-  reg               jc_slot_valid_q;
-  reg  [       1:0] jc_slot_mode_q;
-  reg  [ADDR_W-1:0] jc_slot_src_q;
-  reg  [ADDR_W-1:0] jc_slot_dst_q;
-  reg  [  ADDR_W:0] jc_slot_count_q;
+  reg                  jc_slot_valid_q;
+  reg  [FC_MODE_W-1:0] jc_slot_mode_q;
+  reg  [   ADDR_W-1:0] jc_slot_src_q;
+  reg  [   ADDR_W-1:0] jc_slot_dst_q;
+  reg  [     ADDR_W:0] jc_slot_count_q;
 
   // Active job.
-  reg               jc_active_q;
-  reg               jc_no_xfer_q;
-  reg               jc_error_q;
-  reg               jc_illegal_q;
-  reg  [       1:0] jc_mode_q;
-  reg  [ADDR_W-1:0] jc_rd_addr_q;
-  reg  [ADDR_W-1:0] jc_wr_addr_q;
-  reg  [  ADDR_W:0] jc_rd_left_q;
-  reg  [  ADDR_W:0] jc_wr_left_q;
+  reg                  jc_active_q;
+  reg                  jc_no_xfer_q;
+  reg                  jc_error_q;
+  reg                  jc_illegal_q;
+  reg  [FC_MODE_W-1:0] jc_mode_q;
+  reg  [   ADDR_W-1:0] jc_rd_addr_q;
+  reg  [   ADDR_W-1:0] jc_wr_addr_q;
+  reg  [     ADDR_W:0] jc_rd_left_q;
+  reg  [     ADDR_W:0] jc_wr_left_q;
 
   // Output flops.
-  reg               jc_ready_q;
-  reg               jc_done_valid_q;
-  reg               jc_done_illegal_q;
-  reg               jc_done_error_q;
-  reg               jc_busy_q;
+  reg                  jc_ready_q;
+  reg                  jc_done_valid_q;
+  reg                  jc_done_illegal_q;
+  reg                  jc_done_error_q;
+  reg                  jc_busy_q;
 
-  wire              jc_accept;
-  wire              jc_finish;
-  wire              jc_free;
-  wire              jc_act_slot;
-  wire              jc_act_port;
-  wire              jc_activate;
-  wire              jc_to_slot;
-  wire [       1:0] jc_new_mode;
-  wire [ADDR_W-1:0] jc_new_src;
-  wire [ADDR_W-1:0] jc_new_dst;
-  wire [  ADDR_W:0] jc_new_count;
-  wire              jc_new_rsvd;
-  wire              jc_new_too_long;
-  wire              jc_new_error;
-  wire              jc_new_no_xfer;
-  wire [  ADDR_W:0] jc_new_len;
-  wire              jc_illegal_now;
-  wire              jc_slot_valid_d;
-  wire              jc_active_d;
+  wire                 jc_accept;
+  wire                 jc_finish;
+  wire                 jc_free;
+  wire                 jc_act_slot;
+  wire                 jc_act_port;
+  wire                 jc_activate;
+  wire                 jc_to_slot;
+  wire [FC_MODE_W-1:0] jc_new_mode;
+  wire [   ADDR_W-1:0] jc_new_src;
+  wire [   ADDR_W-1:0] jc_new_dst;
+  wire [     ADDR_W:0] jc_new_count;
+  wire                 jc_new_rsvd;
+  wire                 jc_new_too_long;
+  wire                 jc_new_error;
+  wire                 jc_new_no_xfer;
+  wire [     ADDR_W:0] jc_new_len;
+  wire                 jc_illegal_now;
+  wire                 jc_slot_valid_d;
+  wire                 jc_active_d;
 
-  // job_ready is high only while the slot is empty, so an accepted
-  // descriptor always has a place.
+  // job_ready is high only while the slot is empty, and low in reset, so an
+  // accepted descriptor always has a place.
   assign jc_accept       = job_valid & jc_ready_q;
 
   // A job with no transfer finishes at the first edge after activation; any
@@ -94,9 +94,10 @@ module fc_job_ctrl #(
   assign jc_finish       = jc_active_q & (jc_no_xfer_q | (st_done & st_done_last));
   assign jc_free         = ~jc_active_q | jc_finish;
 
-  // The waiting descriptor is older than one offered now, so it goes first.
+  // A descriptor is accepted only into an empty slot, so at most one of the
+  // two sources activates at an edge.
   assign jc_act_slot     = jc_free & jc_slot_valid_q;
-  assign jc_act_port     = jc_free & ~jc_slot_valid_q & jc_accept;
+  assign jc_act_port     = jc_free & jc_accept;
   assign jc_activate     = jc_act_slot | jc_act_port;
   assign jc_to_slot      = jc_accept & ~jc_act_port;
 
@@ -158,6 +159,8 @@ module fc_job_ctrl #(
         jc_no_xfer_q <= jc_new_no_xfer;
         jc_error_q   <= jc_new_error;
         jc_illegal_q <= 1'b0;
+        // A rejected job latches its mode too, even the reserved code: it
+        // fetches no word, so the engine never loads one in that mode.
         jc_mode_q    <= jc_new_mode;
       end else begin
         jc_illegal_q <= jc_illegal_now;

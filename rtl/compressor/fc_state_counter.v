@@ -26,9 +26,9 @@ module fc_state_counter (
   wire                  sc_at_b;
   wire                  sc_at_c;
   wire                  sc_at_d;
-  wire [           2:0] sc_toggle;
+  wire [FC_COUNT_W-1:0] sc_toggle;
   wire                  sc_pair_dec;
-  wire [           1:0] sc_pair_step;
+  wire [ FC_PAIR_W-1:0] sc_pair_step;
   wire [FC_STATE_W-1:0] sc_step_state;
   wire [FC_STATE_W-1:0] sc_term_state;
   wire [FC_STATE_W-1:0] sc_preset;
@@ -37,7 +37,7 @@ module fc_state_counter (
   assign sc_mode_16    = sc_mode_q == FC_MODE_16TO8;
 
   // Branch states; B and D are live only in the modes whose maps need them.
-  assign sc_at_a       = sc_state_q[4:1] == FC_STATE_A_TOP;
+  assign sc_at_a       = sc_state_q[FC_STATE_W-1:1] == FC_STATE_A_TOP;
   assign sc_at_b       = (sc_state_q == FC_BRANCH_B) & ~sc_mode_12;
   assign sc_at_c       = sc_state_q == FC_BRANCH_C;
   assign sc_at_d       = (sc_state_q == FC_BRANCH_D) & sc_mode_16;
@@ -49,9 +49,9 @@ module fc_state_counter (
 
   // The mantissa gets one bit shorter at A and at a live branch.
   assign sc_pair_dec   = sc_at_a | sc_at_b | sc_at_c | sc_at_d;
-  assign sc_pair_step  = sc_state_q[4:3] - {1'b0, sc_pair_dec};
+  assign sc_pair_step  = sc_state_q[FC_STATE_W-1:FC_COUNT_W] - {1'b0, sc_pair_dec};
 
-  assign sc_step_state = {sc_pair_step, sc_state_q[2:0] ^ sc_toggle};
+  assign sc_step_state = {sc_pair_step, sc_state_q[FC_COUNT_W-1:0] ^ sc_toggle};
 
   assign sc_term_state = sc_mode_12 ? FC_TERM_12 : FC_TERM_WIDE;
   assign sc_preset     = (en_cnt_mode == FC_MODE_14TO8) ? FC_PRESET_14 : FC_PRESET_WIDE;
