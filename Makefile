@@ -18,27 +18,41 @@ KNOWN_FAIL :=
 
 # Testbenches, their own files after the reference model package, their checkers and tests.
 PKG := $(T)/fc_ref_pkg.sv
-TBS := tb_fast_compressor tb_fc_engine tb_fc_state_counter
+TBS := tb_fast_compressor tb_fc_engine tb_fc_state_counter tb_fc_fetch tb_fc_store tb_gls_reset
 FILES_tb_fc_state_counter := $(T)/tb_fc_state_counter.sv
 FILES_tb_fc_engine        := $(T)/tb_fc_engine.sv
+FILES_tb_fc_fetch         := $(T)/tb_fc_fetch.sv
+FILES_tb_fc_store         := $(T)/tb_fc_store.sv
+FILES_tb_gls_reset        := $(T)/tb_gls_reset.sv
 FILES_tb_fast_compressor  := $(T)/fc_mem_model.sv $(T)/fc_sink_model.sv \
     $(wildcard $(T)/fc_scoreboard.sv) $(T)/tb_fast_compressor.sv
 UNIT_CHECKERS := $(T)/fc_counter_checker.sv $(T)/fc_engine_checker.sv $(T)/fc_unit_bind.sv
 CHECKERS_tb_fc_state_counter := $(UNIT_CHECKERS)
 CHECKERS_tb_fc_engine        := $(UNIT_CHECKERS)
+CHECKERS_tb_fc_fetch         := $(T)/fc_fetch_checker.sv $(T)/fc_ctrl_bind.sv
+CHECKERS_tb_fc_store         := $(T)/fc_store_checker.sv $(T)/fc_ctrl_bind.sv
+CHECKERS_tb_gls_reset         = $(CHECKERS_tb_fast_compressor)
 CHECKERS_tb_fast_compressor  := $(UNIT_CHECKERS) $(T)/fc_port_checker.sv $(T)/fc_top_bind.sv \
     $(T)/fc_fetch_checker.sv $(T)/fc_store_checker.sv $(T)/fc_job_ctrl_checker.sv \
     $(T)/fc_ctrl_bind.sv
 TESTS_tb_fc_state_counter := counter_sequences
 TESTS_tb_fc_engine        := engine_exhaustive engine_backpressure engine_reset
+TESTS_tb_fc_fetch         := fetch_cycles
+TESTS_tb_fc_store         := store_cycles
+TESTS_tb_gls_reset        := gls_reset
 TESTS_tb_fast_compressor  := top_exhaustive top_corners top_jobs top_random top_reset top_perf
 XTESTS_tb_fast_compressor := top_xinit
+# Also run with a 4-bit address space, where wrap and full-length jobs come often; top_corners
+# needs more words than 16 and top_exhaustive is covered by the default build.
+NARROW_W := 4
+NTESTS_tb_fast_compressor := top_jobs top_random top_reset
 
 # Runs as sim/test: each test in Icarus and Verilator, the XTESTS in the random-initial-state
 # Verilator build. Icarus runs, the longest, come first so that make -j starts them first.
 TESTS := $(foreach tb,$(TBS),$(TESTS_$(tb)))
 RUNS  := $(addprefix icarus/,$(TESTS)) $(addprefix verilator/,$(TESTS)) \
-    $(foreach tb,$(TBS),$(addprefix verilator-xinit/,$(XTESTS_$(tb))))
+    $(foreach tb,$(TBS),$(addprefix verilator-xinit/,$(XTESTS_$(tb)))) \
+    $(foreach tb,$(TBS),$(addprefix verilator-narrow/,$(NTESTS_$(tb))))
 tb_of = $(firstword $(foreach tb,$(TBS),$(if $(filter $(1),$(TESTS_$(tb)) $(XTESTS_$(tb))),$(tb))))
 
 SOURCES  := $(wildcard rtl/*/*.v rtl/*/*.vh $(FLIST) $(T)/*.sv $(T)/*.svh)
@@ -48,6 +62,7 @@ SEEDARG   = $(if $(SEED),+seed=$(SEED))
 RUN_verilator       = $(B)/verilator/$(2)/V$(2) +test=$(1) $(SEEDARG)
 RUN_verilator-xinit = $(B)/verilator-xinit/$(2)/V$(2) +test=$(1) $(SEEDARG) \
     +verilator+rand+reset+2 +verilator+seed+$(XSEED)
+RUN_verilator-narrow = $(B)/verilator-narrow/$(2)/V$(2) +test=$(1) $(SEEDARG)
 RUN_icarus          = vvp -n $(B)/icarus/$(2)/$(2).vvp +test=$(1) $(SEEDARG)
 
 # Fails with a clear message when a tool is not on PATH.
@@ -60,14 +75,15 @@ compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $*"; \
 
 export TMPDIR ?= /tmp
 
-.PHONY: help lint test perf elab coverage formal mutants pnr clean $(addprefix run/,$(RUNS))
+.PHONY: help lint test perf elab coverage formal mutants pnr gls clean $(addprefix run/,$(RUNS))
 help:
 	@echo "make lint test elab   CI: lint, every simulation run, Yosys elaboration checks"
 	@echo "make perf             clocks per word (engine) and per job (top level), Verilator"
 	@echo "make coverage         line and branch coverage of rtl/ and the cover points, Verilator"
 	@echo "make formal           SymbiYosys proofs and cover points, formal/compressor/*.sby"
 	@echo "make mutants          30 deliberate RTL faults against their killing tests (eqy for equivalents)"
-	@echo "make pnr              release flow to routed layout (needs FLOW_HOME)"
+	@echo "make pnr              release flow to routed layout, sign-off check and gls (FLOW_HOME)"
+	@echo "make gls              gate-level tests of the synthesized netlist (after make pnr)"
 	@echo "make clean            remove $(B)/"
 	@echo "variables: SEED=<n> overrides every test's default seed; XSEED=<n> ($(XSEED))"
 
@@ -89,6 +105,9 @@ $(B)/verilator/%/built: $(SOURCES)
 	$(call compile,verilator,$(VERILATE) --top-module $* -Mdir $(@D) $(VL_FILES))
 $(B)/verilator-xinit/%/built: $(SOURCES)
 	$(call compile,verilator-xinit,$(VERILATE) --x-initial unique --x-assign unique \
+	    --top-module $* -Mdir $(@D) $(VL_FILES))
+$(B)/verilator-narrow/%/built: $(SOURCES)
+	$(call compile,verilator-narrow,$(VERILATE) -GADDR_W=$(NARROW_W) \
 	    --top-module $* -Mdir $(@D) $(VL_FILES))
 $(B)/icarus/%/built: $(SOURCES)
 	$(call compile,icarus,iverilog -g2012 $(INCS) -s $* -o $(@D)/$*.vvp \
@@ -227,10 +246,109 @@ mutants:
 	RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh
 
 # Release flow, not run by CI; the flow writes relative folders, so it runs inside build/pnr.
+# build/pnr is emptied first: the flow's own dependencies miss a change to an included file
+# (fc_defs.vh) or to config.mk, and a kept folder could pass an older layout.
+# Then the sign-off check, flow/compressor/signoff.tcl, in the flow's environment (its "run"
+# target): setup and hold slack at the slow and fast corners, unrouted nets, router DRC; then
+# make gls on the netlist just synthesized. Every step runs; any failure fails the target.
+# The figures are printed at the end; logs in build/logs/pnr.*.log and build/pnr/logs/.
+NUM_CORES ?= 4
+PNR         := $(B)/pnr
+PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/compressor/config.mk \
+    NUM_CORES=$(NUM_CORES)
+PNR_RESULTS := $(PNR)/results/ihp-sg13g2/$(TOP)/base
+PNR_REPORTS := $(PNR)/reports/ihp-sg13g2/$(TOP)/base
+
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@mkdir -p $(B)/pnr
-	cd $(B)/pnr && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/compressor/config.mk
+	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
+	$(call need,openroad yosys iverilog vvp)
+	rm -rf $(PNR) $(GLS)
+	@mkdir -p $(PNR) $(LOGS)
+	cd $(PNR) && $(PNR_FLOW)
+	@echo "pnr: sign-off check, flow/compressor/signoff.tcl (log $(LOGS)/pnr.signoff.log)"
+	@status=0; \
+	(cd $(PNR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/flow/compressor/signoff.tcl \
+	    RUN_LOG_NAME_STEM=7_signoff) >$(LOGS)/pnr.signoff.log 2>&1 || status=1; \
+	grep -qx 'SIGNOFF: PASS' $(LOGS)/pnr.signoff.log || status=1; \
+	$(MAKE) --no-print-directory $(addprefix -f ,$(MAKEFILE_LIST)) gls || status=1; \
+	echo "pnr figures (make pnr, IHP SG13G2):"; \
+	cells=$$(sed -n -E 's/^ *([0-9]+) +[0-9.E+-]+ +cells$$/\1/p' $(PNR_REPORTS)/synth_stat.txt); \
+	if [ "$$(echo "$$cells" | grep -c .)" -eq 1 ]; then echo "  synthesized cells $$cells"; \
+	else echo "  FAIL: no cell count in $(PNR_REPORTS)/synth_stat.txt"; status=1; fi; \
+	grep '^SIGNOFF: ' $(LOGS)/pnr.signoff.log | sed 's/^/  /' || \
+	    echo "  FAIL: the sign-off check printed no figures"; \
+	for test in $(GLS_TESTS); do \
+	  cat $(LOGS)/gls.$$test.res 2>/dev/null || echo "FAIL gls:$$test no result"; \
+	done | sed 's/^/  /'; \
+	if [ $$status -eq 0 ]; then echo "pnr: PASS"; else echo "pnr: FAIL"; exit 1; fi
+
+# Gate-level tests of the netlist that make pnr synthesized, in Icarus with the kit's standard-cell
+# models and -gno-specify (zero delay), every flop starting at X. The netlist is the flow's
+# synthesis output, 1_2_yosys.v (this flow writes no 1_synth.v): the one the requirement names,
+# and the logic that placement and routing start from. GLS_NETLIST=<file> runs another, such as
+# the final 6_final.v (with the clock tree, resizing and hold buffers).
+# Tests: top_corners, top_jobs and top_reset of tb_fast_compressor (the scoreboard against the
+# reference model), and gls_reset of tb_gls_reset (every output known after reset from X).
+GLS         := $(B)/gls
+GLS_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
+GLS_CELLS    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
+GLS_TESTS   := top_corners top_jobs top_reset gls_reset
+GLS_RUNS    := $(addprefix run-gls/,$(GLS_TESTS))
+gls_tb       = $(if $(filter gls_reset,$(1)),tb_gls_reset,tb_fast_compressor)
+GLS_FILES_tb_fast_compressor = $(PKG) $(FILES_tb_fast_compressor)
+GLS_FILES_tb_gls_reset       = $(T)/tb_gls_reset.sv
+# Icarus reads the cells' specify blocks before -gno-specify drops them, and prints this line for
+# each of their ifnone edge paths; any other line of the compile output fails the build.
+GLS_CELL_NOTE = ^$(GLS_CELLS)/sg13g2_stdcell\.v:[0-9]+: sorry: ifnone with an edge-sensitive path is not supported\.$$
+
+.PHONY: gls gls-netlist $(GLS_RUNS)
+gls-netlist: ;
+# The flattened netlist has lost the parameter ADDR_W that the testbenches set. The copy in
+# build/gls declares it again, at the width of the netlist's own rd_addr port; no logic changes.
+# A testbench that sets another width meets a port width mismatch, which Icarus reports and the
+# build check refuses. The copy is made again on every call (from whichever GLS_NETLIST is
+# named) and replaced only when it differs, so the builds follow the netlist's content.
+$(GLS)/netlist.v: gls-netlist
+	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) not found; run make pnr first"; exit 1; }
+	@mkdir -p $(@D); rm -f $@.tmp
+	@msb=$$(sed -n -E 's/^ *output +\[([0-9]+):0\] +rd_addr;$$/\1/p' $(GLS_NETLIST)); \
+	[ "$$(echo "$$msb" | grep -c .)" -eq 1 ] || \
+	    { echo "gls: no rd_addr port in $(GLS_NETLIST)"; exit 1; }; \
+	sed -E '/^module $(TOP) *\(/,/\);$$/ s/\);$$/);\n  parameter integer ADDR_W = '$$((msb + 1))';/' \
+	    $(GLS_NETLIST) >$@.tmp; \
+	[ "$$(grep -c '^  parameter integer ADDR_W = ' $@.tmp)" -eq 1 ] || \
+	    { echo "gls: could not declare ADDR_W in $(GLS_NETLIST)"; rm -f $@.tmp; exit 1; }; \
+	if cmp -s $@.tmp $@; then rm -f $@.tmp; else mv $@.tmp $@; fi; \
+	echo "gls: $(GLS_NETLIST) with ADDR_W = $$((msb + 1))"
+
+$(GLS)/%/built: $(GLS)/netlist.v $(SOURCES)
+	@mkdir -p $(@D) $(LOGS); rm -f $@; echo "build gls $*"; log=$(LOGS)/build.gls.$*.log; \
+	if [ ! -f $(GLS_CELLS)/sg13g2_stdcell.v ] || [ ! -f $(GLS_CELLS)/sg13g2_udp.v ]; then \
+	  echo "BUILD FAILED gls $*: no cell models in $(GLS_CELLS)"; \
+	elif iverilog -g2012 -gno-specify $(INCS) -s $* -o $(@D)/$*.vvp \
+	    $(GLS_CELLS)/sg13g2_udp.v $(GLS_CELLS)/sg13g2_stdcell.v $(GLS)/netlist.v \
+	    $(GLS_FILES_$*) >$$log 2>&1 && ! grep -v -E '$(GLS_CELL_NOTE)' $$log | grep -q .; then \
+	  touch $@; \
+	else echo "BUILD FAILED gls $*: see $$log"; fi
+
+$(GLS_RUNS): run-gls/%: $(GLS)/$$(call gls_tb,$$*)/built
+	@tests/run_test.sh $(LOGS)/gls.$* $* $< \
+	    vvp -n $(GLS)/$(call gls_tb,$*)/$(call gls_tb,$*).vvp +test=$* $(SEEDARG)
+
+# The closing line counts the runs; only failures outside KNOWN_FAIL (as gls:<test>) fail it.
+gls: $(GLS_RUNS)
+	@pass=0; fail=0; known=; bad=; \
+	for test in $(GLS_TESTS); do \
+	  if grep -qx "PASS gls:$$test" $(LOGS)/gls.$$test.res 2>/dev/null; then \
+	    pass=$$((pass + 1)); continue; fi; \
+	  fail=$$((fail + 1)); \
+	  case " $(KNOWN_FAIL) " in *" gls:$$test "*) known="$$known gls:$$test";; \
+	    *) bad="$$bad gls:$$test";; esac; \
+	done; \
+	[ -z "$$bad" ] || echo "gls failing:$$bad"; \
+	[ -z "$$known" ] || echo "gls known issues failing:$$known"; \
+	echo "gls: $$pass passed, $$fail failed, netlist $(GLS_NETLIST)"; [ -z "$$bad" ]
 
 clean:
 	rm -rf $(B)

@@ -602,8 +602,11 @@ grant                                          after the grant, jobs of worst-ca
                                                acceptance edge, first byte posted within 20;
                                                ``make perf`` (also run by ``make test``:
                                                ``top_perf``) prints the figures per mode
-The block runs on IHP SG13G2 at a single       ``make pnr`` (release flow, not per-landing)
-50 MHz clock
+The block runs on IHP SG13G2 at a single       ``make pnr`` (release flow, not per-landing):
+50 MHz clock                                   20 ns clock, 6 ns (30%) input and output delay
+                                               on every port; fails on negative setup or hold
+                                               slack at the slow or fast corner, an unrouted
+                                               net or a router DRC violation
 =============================================  ===============================================
 
 Design budget, to aim at (not a target): per word, load plus the mode's
@@ -674,6 +677,14 @@ test                     what it does
                          stable while valid and not taken; nothing lost or repeated
 ``engine_reset``         engine alone: reset in load, in mid-shift, at the last step and with
                          a byte waiting; no byte for the discarded word, next word correct
+``store_cycles``         store alone, cycle by cycle: take only into an empty or granted register
+                         (back-to-back bytes on consecutive grants), payload held to its grant,
+                         ``st_done*`` exactly with a posted write, reset mid-hold
+``fetch_cycles``         fetch alone, cycle by cycle: request only with nothing outstanding and
+                         the buffer empty, held to its grant, bypass in the arrival cycle, buffer
+                         under backpressure, ``rd_valid`` in the grant cycle or stray ignored
+``gls_reset``            every input known from time 0, reset held, released: every output 0 in
+                         reset and known after it (Icarus from X; also on the netlist)
 ``top_exhaustive``       all words of each mode through the top level, random grant delays
 ``top_corners``          each octave boundary 2^k-1, 2^k, 2^k+1 in each mode; zero, all-ones;
                          each illegal 14->8 row; 12->8 MSL 0-2 and 15
@@ -688,6 +699,11 @@ test                     what it does
 ``top_perf``             grant every cycle, data one cycle after grant, worst-case words per
                          mode; first byte within 20 clocks, done within 20 x N; prints figures
 =======================  ======================================================================
+
+``top_jobs``, ``top_random`` and ``top_reset`` also run in Verilator with ``ADDR_W`` = 4,
+where wrap and full-length jobs are frequent. ``make pnr`` runs ``top_corners``,
+``top_jobs``, ``top_reset`` and ``gls_reset`` on the synthesized netlist in Icarus
+(zero delay, flops from X).
 
 Cover points
 ------------
@@ -725,6 +741,10 @@ checker (bound)                   properties
                                   output without a loaded word; at most one word in the
                                   engine and one byte waiting; clocks per word within the
                                   mode's worst case; no load while shifting
+``fc_fetch_checker``,             the fetch, store and job control properties that
+``fc_store_checker``,             ``make formal`` proves, as concurrent SVA on each unit's
+``fc_job_ctrl_checker``           ports, and as assertions what the proofs assume of the
+                                  neighbouring units
 ``fc_port_checker``               job fields stable while valid and not ready (reported);
                                   read request and address stable until grant; at most one
                                   read outstanding; ``rd_valid`` only with a read outstanding

@@ -66,15 +66,25 @@ Run from the repository root; everything is built under `build/` (logs in `build
   reach 90%, and every cover point of `tests/compressor/fc_cover.sv` (one per cover point of
   the specification's test plan) must be hit. Exclusions would go in
   `rtl/coverage_waivers.vlt`, each with its reason; there are none.
-- `make pnr`: the OpenROAD flow (`$FLOW_HOME`) with `flow/compressor/config.mk`, run inside
-  `build/pnr`, for IHP SG13G2 at 50 MHz.
+- `make pnr` (release, not per landing): empties `build/pnr`, runs the OpenROAD flow
+  (`$FLOW_HOME`) with `flow/compressor/config.mk` for IHP SG13G2 at 50 MHz, then
+  `flow/compressor/signoff.tcl` (fails on negative setup or hold slack at the slow or fast
+  corner, an unrouted net, a router DRC violation, an unconstrained endpoint, or a missing or
+  unparsed report), then `make gls`, and prints the figures. `NUM_CORES` defaults to 4.
+- `make gls`: the synthesized netlist (`1_2_yosys.v`, or `GLS_NETLIST=<file>`) in Icarus
+  with the kit's cell models, zero delay, flops from X: `top_corners`, `top_jobs`,
+  `top_reset` and `gls_reset`.
 
 | simulator | testbench | tests |
 | --- | --- | --- |
 | Verilator, Icarus | `tb_fc_state_counter` | `counter_sequences` |
 | Verilator, Icarus | `tb_fc_engine` | `engine_exhaustive`, `engine_backpressure`, `engine_reset` |
+| Verilator, Icarus | `tb_fc_fetch` | `fetch_cycles` |
+| Verilator, Icarus | `tb_fc_store` | `store_cycles` |
+| Verilator, Icarus | `tb_gls_reset` | `gls_reset` |
 | Verilator, Icarus | `tb_fast_compressor` | `top_exhaustive`, `top_corners`, `top_jobs`, `top_random`, `top_reset`, `top_perf` |
 | Verilator, random initial state | `tb_fast_compressor` | `top_xinit` |
+| Verilator, `ADDR_W` = 4 | `tb_fast_compressor` | `top_jobs`, `top_random`, `top_reset` |
 
 A test is chosen with `+test=<name>` and its seed with `+seed=<n>`; it ends with one line
 `RESULT: PASS <test>` or `RESULT: FAIL <test> <reason>`. What each test does is in the
@@ -101,8 +111,9 @@ specification, section "Test plan".
 What has run, and where the figures come from:
 
 - All seven units are in RTL and wired at the top level; `make lint` and `make elab` are clean.
-- `make test`: 21 runs (10 tests in Icarus, the same 10 in Verilator with the bound
-  checkers, `top_xinit` from random initial state), all passing. Every 16-bit word of every
+- `make test`: 30 runs (13 tests in Icarus, the same 13 in Verilator with the bound
+  checkers, `top_xinit` from random initial state, three top-level tests with
+  `ADDR_W` = 4), all passing. Every 16-bit word of every
   mode is checked against the table model, through the engine alone (`engine_exhaustive`)
   and through the top level (`top_exhaustive`).
 - Clocks per word (`make perf`, `engine_exhaustive`): worst case 12 (14->8), 14 (16->8),
@@ -127,12 +138,14 @@ Runs listed here as `sim:test` are also in the Makefile's `KNOWN_FAIL`: they sti
 are reported, and the closing line counts them, but they do not fail `make test`. No run
 is listed there now.
 
-- `make pnr` passes whatever the layout's slack, DRC count or unrouted nets: the stock flow
-  exits 0 on a failing layout and the target adds no check of its reports.
+- `make pnr`'s sign-off check finds nets with no wire, not opens inside a wire; no LVS and
+  no KLayout DRC deck run in it. One SPEF extraction serves both corners. The gate-level
+  tests are zero-delay, so they test no timing.
 - Hold slack at the fast corner is +0.127 ns (between the reset synchronizer's flops), the
   thinnest margin of the layout; the flow sets no extra hold margin.
 - The flow's final report flags a clock-buffer fanout of 16 against a limit of 8
-  (`clkbuf_0_clk`); timing is met, the flag is not among the sign-off criteria.
+  (`clkbuf_0_clk`); timing is met, the flag is not among the sign-off criteria, and the
+  sign-off check does not read it (the fanout count crashes this OpenROAD build).
 - The checkers' no-X properties cannot fire: Verilator is two-state, and Icarus builds
   leave the checkers out. X after reset is caught only by the testbenches' value checks in
   the Icarus runs, which start from X.
@@ -147,8 +160,10 @@ is listed there now.
 - A memory that answers in the grant cycle itself hangs the block (the answer is ignored as
   stray, as the port table says); the port checker reports it only as a stray `rd_valid`.
 - `fc_store`'s same-edge refill (a new byte taken in the cycle its predecessor is granted)
-  is checked by no test: with one read outstanding, bytes never arrive back to back.
-- Only `ADDR_W` = 10 runs in `make test`; the formal harnesses use 3 (top) and 4 (units).
+  is checked only by the unit test `store_cycles`: at the top level, with one read
+  outstanding, bytes never arrive back to back.
+- `make test` runs `ADDR_W` = 10 and, for three top-level tests, 4; the formal harnesses
+  use 3 (top) and 4 (units).
   The formal harnesses model the asynchronous reset as synchronous (Yosys `async2sync`).
 - Line and branch coverage count no points on continuous assignments, so the counter's
   toggle enables and job control's descriptor check are measured only by the cover points.
@@ -158,9 +173,9 @@ is listed there now.
   its outstanding flag, and `fc_store`'s gating of `st_done_illegal` by `st_done` (job
   control gates it again). `make mutants` kills only in Icarus, so it does not exercise the
   bound checkers.
-- The unit testbenches seed `$urandom`, so a seed gives different stimulus in Icarus and in
-  Verilator; the top-level testbench uses its own generator and gives the same stimulus in
-  both.
+- `tb_fc_engine` and `tb_fc_state_counter` seed `$urandom`, so a seed gives different
+  stimulus in Icarus and in Verilator; the other testbenches use their own generator and
+  give the same stimulus in both.
 - A stream of words that stop at once (MSL 13 in 14->8) costs about 3 clocks per word,
   set by the one outstanding read; this is worked out from the design, not measured.
 
