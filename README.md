@@ -121,16 +121,17 @@ What has run, and where the figures come from:
   `top_perf`, grant every cycle, data one cycle after grant, words of zero): first byte
   posted at clock 17 / 19 / 13 and a 64-word job done at 774 / 902 / 518 clocks, against the
   requirement of 20 per word. A one-word 16->8 job is done at clock 20, on the limit.
-- `make pnr` has been run on this RTL (IHP SG13G2, 20 ns clock, 30% I/O delays): routed with
-  no router DRC violation and no negative setup or hold slack at the slow and fast corners.
-  The target runs the flow but does not yet check those results itself (see below).
+- `make pnr` on this RTL (IHP SG13G2, 20 ns clock, 6 ns input and output delays): 886
+  synthesized cells, 19,296 um2 placed; worst setup slack +11.847 ns (slow) and
+  +12.987 ns (fast), worst hold slack +0.300 ns (slow) and +0.127 ns (fast); 0 of 1,151
+  signal nets unrouted, 0 router DRC violations; `make gls` on the synthesized netlist:
+  `top_corners`, `top_jobs`, `top_reset` and `gls_reset` pass. `make pnr` is not part of CI.
 - `make coverage`: 40/40 lines and 52/52 branches of `rtl/` (Verilator 5.052's line and
   branch points; continuous assignments without `?:` have none), all 65 cover points hit.
 - `make formal`: seven harnesses, every property proved unbounded (abc pdr), every cover
   task reached.
 - `make mutants`: 30 faults, 28 killed by their tests, 2 proved equivalent by `eqy`, none
   waived.
-- Not built yet: the gate-level simulation of the synthesized netlist.
 
 ## Known issues
 
