@@ -24,3 +24,4 @@ prep -top fc_formal_counter
 rtl/compressor/fc_state_counter.v
 rtl/compressor/fc_defs.vh
 formal/compressor/fc_formal_counter.sv
+tests/compressor/fc_state_sequences.svh

@@ -1,6 +1,6 @@
 // fc_formal_counter.sv: formal harness for fc_state_counter from reset, free inputs.
-// Each mode's sequence is typed in from the specification's State sequences
-// tables; the harness keeps its own copy of the mode latched at load.
+// Each mode's sequence comes from the specification's State sequences tables
+// (fc_state_sequences.svh); the harness keeps its own copy of the mode latched at load.
 module fc_formal_counter (
     input wire       clk,
     input wire       rst_n,
@@ -25,49 +25,8 @@ module fc_formal_counter (
       .sc_last_step(sc_last_step)
   );
 
-  // {state belongs to the mode's sequence, next state on a step}; the
-  // terminal state steps to itself.
-  function [5:0] seq_next(input [1:0] mode, input [4:0] state);
-    case ({
-      mode, state
-    })
-      {FC_MODE_14TO8, 5'b11110} : seq_next = {1'b1, 5'b10101};
-      {FC_MODE_14TO8, 5'b10101} : seq_next = {1'b1, 5'b10100};
-      {FC_MODE_14TO8, 5'b10100} : seq_next = {1'b1, 5'b10011};
-      {FC_MODE_14TO8, 5'b10011} : seq_next = {1'b1, 5'b01101};
-      {FC_MODE_14TO8, 5'b01101} : seq_next = {1'b1, 5'b01100};
-      {FC_MODE_14TO8, 5'b01100} : seq_next = {1'b1, 5'b01011};
-      {FC_MODE_14TO8, 5'b01011} : seq_next = {1'b1, 5'b01010};
-      {FC_MODE_14TO8, 5'b01010} : seq_next = {1'b1, 5'b00011};
-      {FC_MODE_14TO8, 5'b00011} : seq_next = {1'b1, 5'b00010};
-      {FC_MODE_14TO8, 5'b00010} : seq_next = {1'b1, 5'b00001};
-      {FC_MODE_14TO8, 5'b00001} : seq_next = {1'b1, 5'b00000};
-      {FC_MODE_14TO8, 5'b00000} : seq_next = {1'b1, 5'b00000};
-      {FC_MODE_16TO8, 5'b10111} : seq_next = {1'b1, 5'b10110};
-      {FC_MODE_16TO8, 5'b10110} : seq_next = {1'b1, 5'b10101};
-      {FC_MODE_16TO8, 5'b10101} : seq_next = {1'b1, 5'b10100};
-      {FC_MODE_16TO8, 5'b10100} : seq_next = {1'b1, 5'b01111};
-      {FC_MODE_16TO8, 5'b01111} : seq_next = {1'b1, 5'b01110};
-      {FC_MODE_16TO8, 5'b01110} : seq_next = {1'b1, 5'b01101};
-      {FC_MODE_16TO8, 5'b01101} : seq_next = {1'b1, 5'b01100};
-      {FC_MODE_16TO8, 5'b01100} : seq_next = {1'b1, 5'b01011};
-      {FC_MODE_16TO8, 5'b01011} : seq_next = {1'b1, 5'b01010};
-      {FC_MODE_16TO8, 5'b01010} : seq_next = {1'b1, 5'b00011};
-      {FC_MODE_16TO8, 5'b00011} : seq_next = {1'b1, 5'b00010};
-      {FC_MODE_16TO8, 5'b00010} : seq_next = {1'b1, 5'b00001};
-      {FC_MODE_16TO8, 5'b00001} : seq_next = {1'b1, 5'b00000};
-      {FC_MODE_16TO8, 5'b00000} : seq_next = {1'b1, 5'b00000};
-      {FC_MODE_12TO8, 5'b10111} : seq_next = {1'b1, 5'b10110};
-      {FC_MODE_12TO8, 5'b10110} : seq_next = {1'b1, 5'b10101};
-      {FC_MODE_12TO8, 5'b10101} : seq_next = {1'b1, 5'b10100};
-      {FC_MODE_12TO8, 5'b10100} : seq_next = {1'b1, 5'b10011};
-      {FC_MODE_12TO8, 5'b10011} : seq_next = {1'b1, 5'b10010};
-      {FC_MODE_12TO8, 5'b10010} : seq_next = {1'b1, 5'b10001};
-      {FC_MODE_12TO8, 5'b10001} : seq_next = {1'b1, 5'b10000};
-      {FC_MODE_12TO8, 5'b10000} : seq_next = {1'b1, 5'b10000};
-      default:                    seq_next = {1'b0, state};
-    endcase
-  endfunction
+  // seq_next: the State sequences tables, shared with the bound checker.
+  `include "fc_state_sequences.svh"
 
   function [4:0] max_steps(input [1:0] mode);
     case (mode)

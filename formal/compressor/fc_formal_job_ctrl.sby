@@ -24,3 +24,4 @@ prep -top fc_formal_job_ctrl
 rtl/compressor/fc_job_ctrl.v
 rtl/compressor/fc_defs.vh
 formal/compressor/fc_formal_job_ctrl.sv
+tests/compressor/fc_job_model.svh

@@ -6,11 +6,9 @@ module tb_fc_fetch;
   `include "fc_defs.vh"
 
   localparam integer ADDR_W = 10;
-  localparam integer CLK_HALF = 10;
   localparam integer DEFAULT_SEED = 22;
   localparam integer RANDOM_CYCLES = 120000;
   localparam integer PHASE_CYCLES = 1500;
-  localparam integer MAX_ERRORS_SHOWN = 20;
   // A wait of this many clocks or more counts as a long one for the cover tally.
   localparam integer LONG_WAIT = 100;
 
@@ -47,113 +45,65 @@ module tb_fc_fetch;
   );
 
   // Reference model: request pending, read outstanding, word buffer; and their next values.
-  logic                  model_req;
-  logic  [   ADDR_W-1:0] model_addr;
-  logic                  model_out;
-  logic                  model_buf_valid;
-  logic  [FC_WORD_W-1:0] model_buf_word;
-  logic                  next_req;
-  logic  [   ADDR_W-1:0] next_addr;
-  logic                  next_out;
-  logic                  next_buf_valid;
-  logic  [FC_WORD_W-1:0] next_buf_word;
+  logic                 model_req;
+  logic [   ADDR_W-1:0] model_addr;
+  logic                 model_out;
+  logic                 model_buf_valid;
+  logic [FC_WORD_W-1:0] model_buf_word;
+  logic                 next_req;
+  logic [   ADDR_W-1:0] next_addr;
+  logic                 next_out;
+  logic                 next_buf_valid;
+  logic [FC_WORD_W-1:0] next_buf_word;
   // A read posted at the coming edge: the memory schedules its answer.
-  logic                  model_post;
+  logic                 model_post;
 
   // Memory side: the answer of the read in flight, due this many clocks after its grant edge.
-  int                    answer_due;
-  logic                  answer_stale;
+  int                   answer_due;
+  logic                 answer_stale;
 
-  // Stimulus: xorshift32 state and the current stretch of each handshake input.
-  logic  [         31:0] rng_state;
-  int                    want_left;
-  logic                  want_level;
-  int                    grant_left;
-  logic                  grant_level;
-  int                    ready_left;
-  logic                  ready_level;
-  int                    want_percent;
-  int                    grant_percent;
-  int                    ready_percent;
-  int                    long_permille;
-  int                    slow_memory_permille;
-  int                    stray_percent;
+  // Stimulus: the current stretch of each handshake input, and the phase profile.
+  int                   want_left;
+  logic                 want_level;
+  int                   grant_left;
+  logic                 grant_level;
+  int                   ready_left;
+  logic                 ready_level;
+  int                   want_percent;
+  int                   grant_percent;
+  int                   ready_percent;
+  int                   slow_memory_permille;
+  int                   stray_percent;
 
   // Cover tally: each scenario must occur, or the test fails.
-  int                    cover_issue;
-  int                    cover_post;
-  int                    cover_bypass;
-  int                    cover_buffered;
-  int                    cover_buffer_taken;
-  int                    cover_buffer_long;
-  int                    cover_grant_cycle_valid;
-  int                    cover_stray_empty;
-  int                    cover_stray_full;
-  int                    cover_blocked_out;
-  int                    cover_blocked_buffer;
-  int                    cover_blocked_req;
-  int                    cover_grant_idle;
-  int                    cover_long_grant;
-  int                    cover_long_latency;
-  int                    cover_reissue_after_bypass;
-  int                    cover_reset_req;
-  int                    cover_reset_out;
-  int                    cover_reset_buffer;
-  int                    cover_stale_answer;
-  int                    cover_short_pulse;
-  int                    buffer_age;
-  int                    grant_wait;
-  int                    latency_wait;
-  logic                  bypass_last_edge;
+  int                   cover_issue;
+  int                   cover_post;
+  int                   cover_bypass;
+  int                   cover_buffered;
+  int                   cover_buffer_taken;
+  int                   cover_buffer_long;
+  int                   cover_grant_cycle_valid;
+  int                   cover_stray_empty;
+  int                   cover_stray_full;
+  int                   cover_blocked_out;
+  int                   cover_blocked_buffer;
+  int                   cover_blocked_req;
+  int                   cover_grant_idle;
+  int                   cover_long_grant;
+  int                   cover_long_latency;
+  int                   cover_reissue_after_bypass;
+  int                   cover_reset_req;
+  int                   cover_reset_out;
+  int                   cover_reset_buffer;
+  int                   cover_stale_answer;
+  int                   cover_short_pulse;
+  int                   buffer_age;
+  int                   grant_wait;
+  int                   latency_wait;
+  logic                 bypass_last_edge;
 
-  string                 test_name;
-  int                    seed;
-  int                    errors;
-  int                    checks;
-  int                    edge_index;
-  int                    watchdog_limit;
-
-  always #CLK_HALF clk = ~clk;
-
-  // Cycle watchdog: the test ends with a failure if it runs past its clock budget.
-  int watchdog_cycles;
-  initial watchdog_cycles = 0;
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) begin
-      $display("RESULT: FAIL %s watchdog at clock %0d", test_name, watchdog_cycles);
-      $fatal(1);
-    end
-  end
-
-  function automatic logic [31:0] rand32;
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  // Uniform in 0 .. limit-1 (limit well below 2^16, so the modulo bias is negligible).
-  function automatic int rand_below(input int limit);
-    logic [31:0] value;
-    value = rand32();
-    return int'(value % limit);
-  endfunction
-
-  task automatic report_error(input string message);
-    errors = errors + 1;
-    if (errors <= MAX_ERRORS_SHOWN) $display("ERROR: edge %0d: %s", edge_index, message);
-  endtask
-
-  task automatic expect_bit(input string name, input logic got, input logic expected);
-    checks = checks + 1;
-    if (got !== expected) report_error($sformatf("%s: expected %b, got %b", name, expected, got));
-  endtask
-
-  task automatic expect_bus(input string name, input logic [31:0] got, input logic [31:0] expected);
-    checks = checks + 1;
-    if (got !== expected) report_error($sformatf("%s: expected %0h, got %0h", name, expected, got));
-  endtask
+  // Clock, watchdog, generator, checks and RESULT line, shared with the other unit testbench.
+  `include "fc_unit_tb.svh"
 
   // Reset values of the port table, and no word offered. fe_rd_issue is not defined in reset
   // (job control is reset too and wants nothing) and is not checked there.
@@ -287,15 +237,6 @@ module tb_fc_fetch;
     check_cycle();
     if (rst_n === 1'b1) tally_cycle();
     end_cycle();
-  endtask
-
-  task automatic next_stretch(inout int left, inout logic level, input int high_percent);
-    if (left == 0) begin
-      level = (rand_below(100) < high_percent);
-      if (rand_below(1000) < long_permille) left = 20 + rand_below(281);
-      else left = 1 + rand_below(4);
-    end
-    left = left - 1;
   endtask
 
   // Answer latency after the grant edge: mostly one to three clocks, sometimes hundreds.
@@ -474,12 +415,6 @@ module tb_fc_fetch;
     rst_n = 1'b1;
   endtask
 
-  task automatic check_cover(input string name, input int count);
-    checks = checks + 1;
-    $display("COVER %s %0d", name, count);
-    if (count == 0) report_error($sformatf("cover point %s never hit", name));
-  endtask
-
   initial begin
     clk                        = 1'b0;
     rst_n                      = 1'b0;
@@ -543,12 +478,7 @@ module tb_fc_fetch;
     grant_wait                 = 0;
     latency_wait               = 0;
     bypass_last_edge           = 1'b0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "fetch_cycles";
-    if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
-    $display("INFO: test %s seed %0d ADDR_W %0d", test_name, seed, ADDR_W);
-    // xorshift32 must not start from zero.
-    rng_state = 32'(seed) ^ 32'hFE7C_0A57;
-    if (rng_state == 32'd0) rng_state = 32'd1;
+    start_test("fetch_cycles", DEFAULT_SEED, 32'hFE7C_0A57);
     @(negedge clk);
     if (test_name == "fetch_cycles") begin
       run_directed();
@@ -575,17 +505,9 @@ module tb_fc_fetch;
       check_cover("answer_after_reset_ignored", cover_stale_answer);
       check_cover("reset_pulse_between_edges", cover_short_pulse);
     end else begin
-      $display("RESULT: FAIL %s unknown test", test_name);
-      $fatal(1);
+      fail_unknown_test();
     end
-    $display("INFO: %0d checks, %0d errors, %0d edges", checks, errors, edge_index);
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d mismatches", test_name, errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule

@@ -6,11 +6,9 @@ module tb_fc_store;
   `include "fc_defs.vh"
 
   localparam integer ADDR_W = 10;
-  localparam integer CLK_HALF = 10;
   localparam integer DEFAULT_SEED = 21;
   localparam integer RANDOM_CYCLES = 120000;
   localparam integer PHASE_CYCLES = 1500;
-  localparam integer MAX_ERRORS_SHOWN = 20;
   // A hold-off of this many clocks or more counts as a long one for the cover tally.
   localparam integer LONG_HOLD = 100;
 
@@ -57,93 +55,45 @@ module tb_fc_store;
   );
 
   // Reference model of the store register: state after the last edge, and its next value.
-  logic                  model_full;
-  logic  [   ADDR_W-1:0] model_addr;
-  logic  [FC_BYTE_W-1:0] model_data;
-  logic                  model_illegal;
-  logic                  model_last;
-  logic                  next_full;
-  logic  [   ADDR_W-1:0] next_addr;
-  logic  [FC_BYTE_W-1:0] next_data;
-  logic                  next_illegal;
-  logic                  next_last;
-  int                    hold_cycles;
+  logic                 model_full;
+  logic [   ADDR_W-1:0] model_addr;
+  logic [FC_BYTE_W-1:0] model_data;
+  logic                 model_illegal;
+  logic                 model_last;
+  logic                 next_full;
+  logic [   ADDR_W-1:0] next_addr;
+  logic [FC_BYTE_W-1:0] next_data;
+  logic                 next_illegal;
+  logic                 next_last;
+  int                   hold_cycles;
 
-  // Stimulus: xorshift32 state and the current stretch of each handshake input.
-  logic  [         31:0] rng_state;
-  int                    valid_left;
-  logic                  valid_level;
-  int                    grant_left;
-  logic                  grant_level;
-  int                    valid_percent;
-  int                    grant_percent;
-  int                    long_permille;
-  logic                  engine_like;
+  // Stimulus: the current stretch of each handshake input, and the phase profile.
+  int                   valid_left;
+  logic                 valid_level;
+  int                   grant_left;
+  logic                 grant_level;
+  int                   valid_percent;
+  int                   grant_percent;
+  logic                 engine_like;
 
   // Cover tally: each scenario must occur, or the test fails.
-  int                    cover_takes;
-  int                    cover_posts;
-  int                    cover_refills;
-  int                    cover_refill_runs;
-  int                    refill_run;
-  int                    cover_held_last;
-  int                    cover_held_illegal;
-  int                    cover_posted_last;
-  int                    cover_posted_illegal;
-  int                    cover_grant_empty;
-  int                    cover_blocked;
-  int                    cover_long_hold;
-  int                    cover_reset_held;
-  int                    cover_short_pulse;
+  int                   cover_takes;
+  int                   cover_posts;
+  int                   cover_refills;
+  int                   cover_refill_runs;
+  int                   refill_run;
+  int                   cover_held_last;
+  int                   cover_held_illegal;
+  int                   cover_posted_last;
+  int                   cover_posted_illegal;
+  int                   cover_grant_empty;
+  int                   cover_blocked;
+  int                   cover_long_hold;
+  int                   cover_reset_held;
+  int                   cover_short_pulse;
 
-  string                 test_name;
-  int                    seed;
-  int                    errors;
-  int                    checks;
-  int                    edge_index;
-  int                    watchdog_limit;
-
-  always #CLK_HALF clk = ~clk;
-
-  // Cycle watchdog: the test ends with a failure if it runs past its clock budget.
-  int watchdog_cycles;
-  initial watchdog_cycles = 0;
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) begin
-      $display("RESULT: FAIL %s watchdog at clock %0d", test_name, watchdog_cycles);
-      $fatal(1);
-    end
-  end
-
-  function automatic logic [31:0] rand32;
-    rng_state = rng_state ^ (rng_state << 13);
-    rng_state = rng_state ^ (rng_state >> 17);
-    rng_state = rng_state ^ (rng_state << 5);
-    return rng_state;
-  endfunction
-
-  // Uniform in 0 .. limit-1 (limit well below 2^16, so the modulo bias is negligible).
-  function automatic int rand_below(input int limit);
-    logic [31:0] value;
-    value = rand32();
-    return int'(value % limit);
-  endfunction
-
-  task automatic report_error(input string message);
-    errors = errors + 1;
-    if (errors <= MAX_ERRORS_SHOWN) $display("ERROR: edge %0d: %s", edge_index, message);
-  endtask
-
-  task automatic expect_bit(input string name, input logic got, input logic expected);
-    checks = checks + 1;
-    if (got !== expected) report_error($sformatf("%s: expected %b, got %b", name, expected, got));
-  endtask
-
-  task automatic expect_bus(input string name, input logic [31:0] got, input logic [31:0] expected);
-    checks = checks + 1;
-    if (got !== expected) report_error($sformatf("%s: expected %0h, got %0h", name, expected, got));
-  endtask
+  // Clock, watchdog, generator, checks and RESULT line, shared with the other unit testbench.
+  `include "fc_unit_tb.svh"
 
   // Reset values of the port table; st_byte_ready and st_take are not defined in reset and are
   // not checked there.
@@ -269,15 +219,6 @@ module tb_fc_store;
     check_cycle();
     if (rst_n === 1'b1) tally_cycle();
     end_cycle();
-  endtask
-
-  task automatic next_stretch(inout int left, inout logic level, input int high_percent);
-    if (left == 0) begin
-      level = (rand_below(100) < high_percent);
-      if (rand_below(1000) < long_permille) left = 20 + rand_below(281);
-      else left = 1 + rand_below(4);
-    end
-    left = left - 1;
   endtask
 
   // Stimulus profile of one phase: back to back, random, long grant hold-offs, sparse bytes.
@@ -421,12 +362,6 @@ module tb_fc_store;
     rst_n = 1'b1;
   endtask
 
-  task automatic check_cover(input string name, input int count);
-    checks = checks + 1;
-    $display("COVER %s %0d", name, count);
-    if (count == 0) report_error($sformatf("cover point %s never hit", name));
-  endtask
-
   initial begin
     clk                  = 1'b0;
     rst_n                = 1'b0;
@@ -473,12 +408,7 @@ module tb_fc_store;
     cover_long_hold      = 0;
     cover_reset_held     = 0;
     cover_short_pulse    = 0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "store_cycles";
-    if (!$value$plusargs("seed=%d", seed)) seed = DEFAULT_SEED;
-    $display("INFO: test %s seed %0d ADDR_W %0d", test_name, seed, ADDR_W);
-    // xorshift32 must not start from zero.
-    rng_state = 32'(seed) ^ 32'h5EED_0A57;
-    if (rng_state == 32'd0) rng_state = 32'd1;
+    start_test("store_cycles", DEFAULT_SEED, 32'h5EED_0A57);
     @(negedge clk);
     if (test_name == "store_cycles") begin
       run_directed();
@@ -497,17 +427,9 @@ module tb_fc_store;
       check_cover("reset_while_held", cover_reset_held);
       check_cover("reset_pulse_between_edges", cover_short_pulse);
     end else begin
-      $display("RESULT: FAIL %s unknown test", test_name);
-      $fatal(1);
+      fail_unknown_test();
     end
-    $display("INFO: %0d checks, %0d errors, %0d edges", checks, errors, edge_index);
-    if (errors == 0) begin
-      $display("RESULT: PASS %s", test_name);
-      $finish;
-    end else begin
-      $display("RESULT: FAIL %s %0d mismatches", test_name, errors);
-      $fatal(1);
-    end
+    finish_test();
   end
 
 endmodule
