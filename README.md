@@ -30,13 +30,14 @@ Run from the repository root; everything is built under `build/` (logs in `build
 
     make lint elab formal mutants coverage test    # what CI runs (.ci/run), test last
     make perf              # clocks per word and per job, Verilator
-    make pnr               # release flow only, not per landing; needs FLOW_HOME
+    make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
 - `make lint`: Verilator `--lint-only -Wall` on the RTL of `rtl/compressor/compressor.f` with
   the waivers of `rtl/lint_waivers.vlt` (each with its reason); slang with `-Wextra -Werror`
-  on the same file list; Verible's format check (`.verible-format`) on every `.v`, `.vh` and
-  `.sv` file under `rtl/` and `tests/`. A missing tool fails the target.
+  on the same file list; both on `fc_defs.vh` alone too; Verible's format check
+  (`.verible-format`) on every `.v`, `.vh`, `.sv` and `.svh` file under `rtl/`, `tests/` and
+  `formal/`. A missing tool fails the target.
 - `make test`: builds each testbench in Verilator (with `--assert` and the bound checkers)
   and in Icarus (the bound checkers and bind files are compiled in Verilator builds only),
   plus a Verilator build of `tb_fast_compressor` from random initial state
