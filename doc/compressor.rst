@@ -85,10 +85,9 @@ port               dir   width       reset  meaning
 ``rd_gnt``         in    1           --     read grant; the read is posted at the edge
                                             where ``rd_req`` and ``rd_gnt`` are high
 ``rd_data``        in    16          --     read data, taken where ``rd_valid`` is high
-``rd_valid``       in    1           --     one per granted read, one or more cycles after
-                                            the grant; ignored with no read outstanding
-                                            (a read is outstanding from its grant edge on,
-                                            so an answer in the grant cycle is lost)
+``rd_valid``       in    1           --     one per granted read, in the grant cycle itself
+                                            (latency 0) or any number of cycles after it;
+                                            ignored with no read granted or outstanding
 ``wr_req``         out   1           0      write request, held until granted
 ``wr_addr``        out   ADDR_W      0      byte address
 ``wr_data``        out   8           0      code byte
@@ -126,6 +125,22 @@ Read with a grant delay of two cycles and a data latency of two cycles::
    rd_gnt      ___________/‾‾‾\___________   read posted at E4
    rd_valid    _____________________/‾‾‾\_   data taken at E6
    rd_data     ---------------------< D0 >-
+
+Read latency is counted from the grant cycle: a latency of 0 is an answer in
+the grant cycle itself (a zero-wait register file, or an arbiter that returns
+data with the grant). The word is taken at the grant edge and no read is left
+outstanding. Grant delay 1, latency 0, then the next read::
+
+   edge        E1   E2   E3   E4   E5
+   rd_req      _/‾‾‾‾‾‾‾‾\______/‾‾‾‾
+   rd_addr     =X===A0====X=======A1==
+   rd_gnt      ______/‾‾‾\____________   read posted at E3
+   rd_valid    ______/‾‾‾\____________   answer in the grant cycle: data taken at E3
+   rd_data     ------< D0 >-----------
+
+A read is outstanding from its grant edge until its answer; an answer counts
+for the read granted in the same cycle or for the one outstanding, and at any
+other time ``rd_valid`` is ignored.
 
 Write with a grant delay, then backpressure into the engine::
 
@@ -529,8 +544,9 @@ Flow control and ordering
   outstanding, bytes written in the same order to incrementing addresses.
 * Every stage hands over by valid/ready; a transfer happens at an edge where
   both are high.
-* ``fc_fetch`` raises a request only when no read is outstanding and its word
-  buffer is empty, so returned data always has a place. Returned data goes
+* ``fc_fetch`` raises a request only when no read is requested or outstanding
+  and its word buffer is empty, so returned data always has a place, whether it
+  comes in the grant cycle or later. Returned data goes
   straight to the engine when the engine can load it in that cycle (bypass),
   otherwise into the buffer. While the engine shifts word n, the fetch reads
   word n+1.
@@ -581,7 +597,8 @@ mode 3, count above 2^ADDR_W        rejected: ``done_error``, no transfer
 count 0                             done, no transfer, no error
 reset during a word                 that word writes nothing; jobs dropped; idle after release
 grant held off for any time         request, address and data hold; nothing lost
-``rd_valid`` with no read out       ignored; the port checker reports it
+``rd_valid`` with no read granted   ignored; the port checker reports it
+or outstanding
 ``job_valid`` fields changing       not defined; the port checker reports it
 while not ready
 ==================================  ==========================================================
@@ -682,22 +699,26 @@ test                     what it does
                          ``st_done*`` exactly with a posted write, reset mid-hold
 ``fetch_cycles``         fetch alone, cycle by cycle: request only with nothing outstanding and
                          the buffer empty, held to its grant, bypass in the arrival cycle, buffer
-                         under backpressure, ``rd_valid`` in the grant cycle or stray ignored
+                         under backpressure, an answer in the grant cycle (latency 0) taken,
+                         a stray ``rd_valid`` ignored
 ``gls_reset``            every input known from time 0, reset held, released: every output 0 in
                          reset and known after it (Icarus from X; also on the netlist)
 ``top_exhaustive``       all words of each mode through the top level, random grant delays
 ``top_corners``          each octave boundary 2^k-1, 2^k, 2^k+1 in each mode; zero, all-ones;
-                         each illegal 14->8 row; 12->8 MSL 0-2 and 15
+                         each illegal 14->8 row; 12->8 MSL 0-2 and 15; then the whole list again
+                         at read latency 0 (every read answered in its grant cycle), once under
+                         random grant delays and once with grant every cycle
 ``top_jobs``             mode change between jobs, queued back-to-back jobs, rejected and
                          empty jobs between normal ones, address wrap, count 2^ADDR_W
-``top_random``           random jobs under random grant and read latency, hold-offs of
-                         hundreds of cycles, stray ``rd_valid``; held request and payload
-                         checked unchanged until grant
+``top_random``           random jobs under random grant delay and read latency (0 to a few
+                         cycles, now and then hundreds), hold-offs of hundreds of cycles, stray
+                         ``rd_valid``; held request and payload checked unchanged until grant
 ``top_reset``            asynchronous reset at random points of a word; that word writes
                          nothing, no done for dropped jobs, later jobs correct
 ``top_xinit``            ``top_random`` from random flop contents (Verilator only)
 ``top_perf``             grant every cycle, data one cycle after grant, worst-case words per
-                         mode; first byte within 20 clocks, done within 20 x N; prints figures
+                         mode; first byte within 20 clocks, done within 20 x N; prints figures;
+                         then the same with data in the grant cycle (read latency 0), same limits
 =======================  ======================================================================
 
 ``top_jobs``, ``top_random`` and ``top_reset`` also run in Verilator with ``ADDR_W`` = 4,
@@ -719,6 +740,7 @@ mode change between jobs                              ``top_jobs``
 reset in each engine phase (load, shift, last step,   ``engine_reset``, ``top_reset``
 byte waiting)
 read grant delay of 0, 1 and many cycles              ``top_random``
+read latency of 0, 1 and many cycles                  ``top_random``, ``top_corners`` (0)
 write grant delay of 0, 1 and many cycles             ``top_random``
 backpressure on the read port and the write port      ``top_random``, ``engine_backpressure``
 rejected job (mode 3, count above 2^ADDR_W)           ``top_jobs``
@@ -747,7 +769,8 @@ checker (bound)                   properties
                                   neighbouring units
 ``fc_port_checker``               job fields stable while valid and not ready (reported);
                                   read request and address stable until grant; at most one
-                                  read outstanding; ``rd_valid`` only with a read outstanding
+                                  read outstanding; ``rd_valid`` only with a read granted or
+                                  outstanding
                                   (reported, not assumed); write request and payload stable
                                   until grant; one done per accepted job; status low without
                                   done; no write without a word read in the job

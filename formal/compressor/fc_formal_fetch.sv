@@ -1,6 +1,7 @@
-// fc_formal_fetch.sv: formal harness for fc_fetch from reset, every input free.
-// A second copy sees rd_valid only while a read is outstanding; the two must agree
-// at every output, so a stray rd_valid changes nothing.
+// fc_formal_fetch.sv: formal harness for fc_fetch from reset, every input free, so the
+// memory may answer in the grant cycle (read latency 0) or any time later. A second copy
+// sees rd_valid only with a read granted or outstanding; the two must agree at every
+// output, so a stray rd_valid changes nothing.
 module fc_formal_fetch #(
     parameter integer ADDR_W = 4
 ) (
@@ -35,7 +36,8 @@ module fc_formal_fetch #(
   wire              fv_deliver;
 
   assign fv_post    = rd_req && rd_gnt;
-  assign fv_arrive  = rd_valid && (fv_out_q != 2'd0);
+  // An answer counts for the read granted in the same cycle or for the one outstanding.
+  assign fv_arrive  = rd_valid && (fv_out_q != 2'd0 || fv_post);
   assign fv_deliver = fe_word_valid && en_word_ready;
 
   fc_fetch #(
@@ -99,13 +101,23 @@ module fc_formal_fetch #(
   always @(posedge clk) begin
     if (rst_n) begin
       c_stray_buffered : cover (rd_valid && fv_out_q == 2'd0 && fv_held_q == 2'd1);
+      c_stray_req_waiting : cover (rd_valid && rd_req && !rd_gnt);
       c_bypass : cover (fv_arrive && en_word_ready);
       c_buffered : cover (fv_arrive && !en_word_ready);
+      c_grant_answer_bypass : cover (fv_post && rd_valid && en_word_ready);
+      c_grant_answer_buffered : cover (fv_post && rd_valid && !en_word_ready);
+      c_later_answer : cover (fv_out_q == 2'd1 && rd_valid);
     end
     if (rst_n) begin
       a_rd_one_outstanding : assert ((fv_out_q <= 2'd1) && (!rd_req || (fv_out_q == 2'd0)));
       a_issue_empty :
       assert (!fe_rd_issue || (jc_rd_want && !rd_req && fv_out_q == 2'd0 && fv_held_q == 2'd0));
+      // The converse: a read answered, in its grant cycle or later, leaves the fetch free.
+      a_issue_free :
+      assert (!(jc_rd_want && !rd_req && fv_out_q == 2'd0 && fv_held_q == 2'd0) || fe_rd_issue);
+      // Latency 0: the answer is offered to the engine in the grant cycle.
+      a_grant_answer_offered :
+      assert (!(fv_post && rd_valid) || (fe_word_valid && fe_word == rd_data));
       // Returned data always has a place: the engine or the empty buffer.
       a_word_place :
       assert ((fv_held_q <= 2'd1) && !(fv_arrive && !en_word_ready && fv_held_q != 2'd0));
@@ -122,6 +134,13 @@ module fc_formal_fetch #(
       a_rd_addr_stable : assert (!$past(rd_req && !rd_gnt) || (rd_addr == $past(rd_addr)));
       a_rd_req_rise :
       assert ($past(rd_req) || !rd_req || ($past(fe_rd_issue) && rd_addr == $past(jc_rd_addr)));
+      // Under backpressure the answer of the grant cycle waits in the buffer.
+      a_grant_answer_taken :
+      assert (!$past(
+          fv_post && rd_valid && !en_word_ready
+      ) || (fe_word_valid && fe_word == $past(
+          rd_data
+      )));
     end
   end
 

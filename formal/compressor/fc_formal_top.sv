@@ -75,7 +75,7 @@ module fc_formal_top #(
 
   assign fv_job_take  = job_valid && job_ready;
   assign fv_rd_post   = rd_req && rd_gnt;
-  assign fv_rd_return = rd_valid && (fv_rd_out_q != 2'd0);
+  assign fv_rd_return = rd_valid && (fv_rd_out_q != 2'd0 || fv_rd_post);
   assign fv_wr_post   = wr_req && wr_gnt;
 
   initial assume (!rst_n);
@@ -106,7 +106,7 @@ module fc_formal_top #(
   always @(posedge clk) begin
     if (rst_n) begin
       c_job_written : cover (done_valid && !done_error && fv_up_q && $past(fv_wr_post && wr_last));
-      c_stray_rd_valid : cover (rd_valid && fv_rd_out_q == 2'd0 && busy);
+      c_stray_rd_valid : cover (rd_valid && fv_rd_out_q == 2'd0 && !fv_rd_post && busy);
     end
     if (rst_n) begin
       a_rd_one_outstanding : assert ((fv_rd_out_q <= 2'd1) && (!rd_req || (fv_rd_out_q == 2'd0)));

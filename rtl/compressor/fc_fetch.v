@@ -37,8 +37,9 @@ module fc_fetch #(
 
   assign fe_rd_issue   = jc_rd_want & ~fe_req_q & ~fe_outstanding_q & ~fe_buf_valid_q;
   assign fe_posted     = fe_req_q & rd_gnt;
-  // A stray rd_valid, with nothing outstanding, is ignored.
-  assign fe_arrive     = rd_valid & fe_outstanding_q;
+  // The answer may come in the grant cycle itself (read latency 0) or later;
+  // a stray rd_valid, with no read granted or outstanding, is ignored.
+  assign fe_arrive     = rd_valid & (fe_outstanding_q | fe_posted);
 
   // The buffer is only filled while no read is outstanding, so a word never
   // arrives while the buffer is full and the two never need to merge.
@@ -59,7 +60,8 @@ module fc_fetch #(
       end else if (fe_posted) begin
         fe_req_q <= 1'b0;
       end
-      if (fe_posted) begin
+      // A read answered in its grant cycle is never outstanding.
+      if (fe_posted & ~rd_valid) begin
         fe_outstanding_q <= 1'b1;
       end else if (fe_arrive) begin
         fe_outstanding_q <= 1'b0;

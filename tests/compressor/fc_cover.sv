@@ -41,8 +41,8 @@ module fc_cover #(
   localparam integer OCTAVES = 16;
   localparam integer OCT_BITS = 3 * OCTAVES;
   localparam integer WAIT_W = 8;
-  // A grant delay of this many cycles or more counts as "many": the test plan's hold-offs
-  // are hundreds of cycles.
+  // A grant delay or read latency of this many cycles or more counts as "many": the test
+  // plan's hold-offs and slow reads are hundreds of cycles.
   localparam [WAIT_W-1:0] WAIT_MANY = 8'd100;
   localparam [WAIT_W-1:0] WAIT_MAX = {WAIT_W{1'b1}};
   localparam [ADDR_W-1:0] ADDR_TOP = {ADDR_W{1'b1}};
@@ -71,6 +71,8 @@ module fc_cover #(
   logic                cv_rd_top_q;
   logic                cv_wr_top_q;
   logic                cv_rd_out_q;
+  // Clocks since the grant edge of the read outstanding, saturating: 1 in the cycle after it.
+  logic [  WAIT_W-1:0] cv_rd_lat_q;
 
   assign cv_load = fe_word_valid && en_word_ready;
   assign cv_job_take = job_valid && job_ready;
@@ -110,6 +112,7 @@ module fc_cover #(
       cv_rd_top_q     <= 1'b0;
       cv_wr_top_q     <= 1'b0;
       cv_rd_out_q     <= 1'b0;
+      cv_rd_lat_q     <= '0;
     end else begin
       if (en_cnt_load) begin
         cv_cnt_loaded_q <= 1'b1;
@@ -130,9 +133,12 @@ module fc_cover #(
       else if (done_valid) cv_rd_top_q <= 1'b0;
       if (cv_wr_post) cv_wr_top_q <= wr_addr == ADDR_TOP;
       else if (done_valid) cv_wr_top_q <= 1'b0;
-      // Read outstanding, as the port shows it: from the grant to its rd_valid.
-      if (cv_rd_post) cv_rd_out_q <= 1'b1;
+      // Read outstanding, as the port shows it: from the grant edge to its rd_valid; a read
+      // answered in its grant cycle is never outstanding.
+      if (cv_rd_post && !rd_valid) cv_rd_out_q <= 1'b1;
       else if (rd_valid) cv_rd_out_q <= 1'b0;
+      if (cv_rd_post) cv_rd_lat_q <= WAIT_W'(1);
+      else if (cv_rd_out_q && cv_rd_lat_q != WAIT_MAX) cv_rd_lat_q <= cv_rd_lat_q + 1'b1;
     end
   end
 
@@ -312,6 +318,15 @@ module fc_cover #(
   cp_write_grant_delay_many :
   cover property (@(posedge clk) disable iff (!rst_n) cv_wr_post && cv_wr_wait_q >= WAIT_MANY);
 
+  // Cover point: read latency, counted from the grant cycle: 0 is an answer in it.
+  cp_read_latency_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) cv_rd_post && rd_valid);
+  cp_read_latency_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) cv_rd_out_q && rd_valid && cv_rd_lat_q == 1);
+  cp_read_latency_many :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      cv_rd_out_q && rd_valid && cv_rd_lat_q >= WAIT_MANY);
+
   // Cover point: backpressure.
   // Read port: a word waits for the engine, so the fetch holds back a read that job control
   // wants. Write port: no grant, so the engine's byte waits for the store.
@@ -342,6 +357,6 @@ module fc_cover #(
 
   // Cover point: stray rd_valid.
   cp_stray_rd_valid :
-  cover property (@(posedge clk) disable iff (!rst_n) rd_valid && !cv_rd_out_q);
+  cover property (@(posedge clk) disable iff (!rst_n) rd_valid && !cv_rd_out_q && !cv_rd_post);
 
 endmodule

@@ -1,7 +1,8 @@
 // fc_fetch_checker.sv: bound checker of fc_fetch's ports, written from the specification.
 // It restates as concurrent SVA, for Verilator, the properties that formal/compressor proves,
 // and checks as assertions what those proofs assume of the neighbouring units.
-// fc_fetch_checker: one read outstanding, requests held, a place for every returned word.
+// fc_fetch_checker: one read in flight, requests held, a place for every returned word, an
+// answer in the grant cycle (read latency 0) taken and leaving no read outstanding.
 module fc_fetch_checker #(
     parameter integer ADDR_W = 10
 ) (
@@ -35,8 +36,9 @@ module fc_fetch_checker #(
   logic        fk_deliver;
 
   assign fk_post    = rd_req && rd_gnt;
-  // A stray rd_valid, with nothing outstanding, returns no word.
-  assign fk_arrive  = rd_valid && (fk_out_q != 2'd0);
+  // An answer counts for the read granted in the same cycle or for the one outstanding; a stray
+  // rd_valid, with no read granted or outstanding, returns no word.
+  assign fk_arrive  = rd_valid && (fk_out_q != 2'd0 || fk_post);
   assign fk_deliver = fe_word_valid && en_word_ready;
 
   always @(posedge clk or negedge rst_n) begin
@@ -77,6 +79,27 @@ module fc_fetch_checker #(
       fk_out_q == 2'd0 && fk_held_q == 2'd0)
   else $error("fc_fetch_checker: a_issue_empty: request raised with a read out or a word held");
 
+  // The converse: with nothing requested, outstanding or held, a wanted read is issued. An
+  // answer lost, or a read left counted as outstanding after its answer, fails here.
+  a_issue_free :
+  assert property (@(posedge clk) disable iff (fk_off) jc_rd_want && !rd_req && fk_out_q == 2'd0 &&
+      fk_held_q == 2'd0 |-> fe_rd_issue)
+  else $error("fc_fetch_checker: a_issue_free: no request raised with the fetch free");
+
+  // Latency 0: the answer in the grant cycle is offered to the engine in that cycle (bypass),
+  // and at the grant edge either taken or put in the buffer.
+  a_grant_answer_offered :
+  assert property (@(posedge clk) disable iff (fk_off) fk_post && rd_valid |-> fe_word_valid &&
+      fe_word == rd_data)
+  else $error("fc_fetch_checker: a_grant_answer_offered: answer in the grant cycle not offered");
+
+  a_grant_answer_taken :
+  assert property (@(posedge clk) disable iff (fk_off) fk_post && rd_valid && !en_word_ready |=>
+      fe_word_valid && fe_word == $past(
+      rd_data
+  ))
+  else $error("fc_fetch_checker: a_grant_answer_taken: answer in the grant cycle not buffered");
+
   a_rd_req_rise :
   assert property (@(posedge clk) disable iff (fk_off) !rd_req |=> rd_req == $past(fe_rd_issue))
   else $error("fc_fetch_checker: a_rd_req_rise: rd_req rose without fe_rd_issue, or not with it");
@@ -107,9 +130,10 @@ module fc_fetch_checker #(
       2'd0) ? fk_held_word_q : rd_data))
   else $error("fc_fetch_checker: a_word_data: fe_word is not the word returned");
 
-  // Port-level part of the formal stray-rd_valid proof: a stray offers no new word.
+  // Port-level part of the formal stray-rd_valid proof: a stray, with no read granted or
+  // outstanding, offers no new word.
   a_stray_no_word :
-  assert property (@(posedge clk) disable iff (fk_off) rd_valid && fk_out_q == 2'd0 |->
+  assert property (@(posedge clk) disable iff (fk_off) rd_valid && fk_out_q == 2'd0 && !fk_post |->
       fe_word_valid == (fk_held_q != 2'd0))
   else $error("fc_fetch_checker: a_stray_no_word: a stray rd_valid offered a word");
 

@@ -71,7 +71,9 @@ module fc_port_checker #(
 
   assign pc_job_take   = job_valid && job_ready;
   assign pc_rd_post    = rd_req && rd_gnt;
-  assign pc_rd_return  = rd_valid && (pc_rd_out_q != 2'd0);
+  // An answer counts for the read granted in the same cycle (latency 0) or for the one
+  // outstanding; any other rd_valid is stray.
+  assign pc_rd_return  = rd_valid && (pc_rd_out_q != 2'd0 || pc_rd_post);
   assign pc_wr_post    = wr_req && wr_gnt;
   assign pc_jobs_open  = pc_jobs_q - pc_dones_q;
   assign pc_job_fields = {job_mode, job_src_addr, job_dst_addr, job_count};
@@ -97,11 +99,11 @@ module fc_port_checker #(
       if (done_valid) pc_dones_q <= pc_dones_q + 1'b1;
       if (pc_rd_post && !pc_rd_return && (pc_rd_out_q != 2'd3)) pc_rd_out_q <= pc_rd_out_q + 2'd1;
       if (!pc_rd_post && pc_rd_return) pc_rd_out_q <= pc_rd_out_q - 2'd1;
-      if (rd_valid && (pc_rd_out_q == 2'd0)) begin
+      if (rd_valid && !pc_rd_return) begin
         pc_stray_rd_valid_cnt_q <= pc_stray_rd_valid_cnt_q + 1'b1;
         // The first few are printed; the rest are counted and summed up at the end.
         if (pc_stray_rd_valid_cnt_q < 4)
-          $warning("fc_port_checker: rd_valid with no read outstanding (reported, not assumed)");
+          $warning("fc_port_checker: stray rd_valid, no read granted or outstanding (reported)");
       end
       if (pc_rd_post) begin
         pc_rd_first_q     <= 1'b0;
@@ -158,10 +160,15 @@ module fc_port_checker #(
   assert property (@(posedge clk) disable iff (pc_off) rd_req && !rd_gnt |=> $stable(rd_addr))
   else $error("fc_port_checker: a_rd_addr_stable: rd_addr changed before its grant");
 
-  // The fetch raises a request only with no read outstanding.
+  // The fetch raises a request only with no read outstanding, so at most one read is in
+  // flight: a read answered in its grant cycle leaves none outstanding.
   a_rd_one_outstanding :
   assert property (@(posedge clk) disable iff (pc_off) rd_req |-> pc_rd_out_q == 2'd0)
   else $error("fc_port_checker: a_rd_one_outstanding: read requested with a read outstanding");
+
+  a_rd_one_in_flight :
+  assert property (@(posedge clk) disable iff (pc_off) pc_rd_out_q <= 2'd1)
+  else $error("fc_port_checker: a_rd_one_in_flight: more than one read granted and not answered");
 
   a_rd_addr_step :
   assert property (@(posedge clk) disable iff (pc_off) pc_rd_post && !pc_rd_first_q |-> rd_addr ==

@@ -163,6 +163,8 @@ module tb_fast_compressor;
   integer              tb_reset_events;
   integer              tb_reset_seen;
   integer              tb_rd_wait;
+  // Clocks from the grant edge of the read in flight; 0 at its grant edge.
+  integer              tb_rd_latency;
   integer              tb_wr_wait;
   integer              tb_last_first_byte;
   integer              tb_last_done;
@@ -171,6 +173,7 @@ module tb_fast_compressor;
   // Cover counters.
   integer              tb_cov_rd_delay     [            0:2];  // 0, 1, at least 100 cycles
   integer              tb_cov_wr_delay     [            0:2];
+  integer              tb_cov_rd_latency   [            0:2];  // 0, 1, at least 100 cycles
   integer              tb_cov_stray;
   integer              tb_cov_slot_full;
   integer              tb_cov_reject_mode;
@@ -564,20 +567,12 @@ module tb_fast_compressor;
         tb_unfinished = tb_unfinished + 1;
       end
 
-      // Read port: one read outstanding at most; data only counts with a read outstanding.
+      // Read port: one read in flight at most; data counts for the read granted in the same
+      // cycle (latency 0) or for the one outstanding, and is stray otherwise.
       if (rd_req && rd_gnt && tb_rd_outstanding) begin
         $display("ERROR: cycle %0d: read posted at %0d while a read is outstanding", tb_cycle,
                  rd_addr);
         tb_fail("two_reads_outstanding");
-      end
-      if (rd_valid) begin
-        if (tb_rd_outstanding) begin
-          tb_progress       = 1'b1;
-          tb_rd_outstanding = 1'b0;
-          tb_words_returned = tb_words_returned + 1;
-        end else begin
-          tb_cov_stray = tb_cov_stray + 1;
-        end
       end
       if (rd_req && rd_gnt) begin
         tb_progress = 1'b1;
@@ -603,9 +598,23 @@ module tb_fast_compressor;
         tb_er_head        = (tb_er_head + 1) % EXP_DEPTH;
         tb_er_count       = tb_er_count - 1;
         tb_rd_outstanding = 1'b1;
+        tb_rd_latency     = 0;
       end else if (rd_req) begin
         tb_rd_wait = tb_rd_wait + 1;
       end
+      if (rd_valid) begin
+        if (tb_rd_outstanding) begin
+          tb_progress       = 1'b1;
+          tb_rd_outstanding = 1'b0;
+          tb_words_returned = tb_words_returned + 1;
+          if (tb_rd_latency == 0) tb_cov_rd_latency[0] = tb_cov_rd_latency[0] + 1;
+          else if (tb_rd_latency == 1) tb_cov_rd_latency[1] = tb_cov_rd_latency[1] + 1;
+          else if (tb_rd_latency >= 100) tb_cov_rd_latency[2] = tb_cov_rd_latency[2] + 1;
+        end else begin
+          tb_cov_stray = tb_cov_stray + 1;
+        end
+      end
+      if (tb_rd_outstanding) tb_rd_latency = tb_rd_latency + 1;
 
       // Write port: every posted byte against the reference model, in order.
       if (wr_req && wr_gnt) begin
@@ -814,11 +823,12 @@ module tb_fast_compressor;
   endtask
 
   task automatic run_top_corners();
-    reg     [15:0] list      [0:255];
+    reg     [15:0] list                [0:255];
     integer        words;
     integer        bit_index;
     integer        mode;
     integer        index;
+    integer        latency_zero_before;
     reg     [31:0] value;
     words = 0;
     // Each octave boundary 2^k-1, 2^k, 2^k+1.
@@ -875,15 +885,36 @@ module tb_fast_compressor;
     for (mode = 0; mode < 3; mode = mode + 1)
       for (index = 0; index < words; index = index + 1)
         tb_push_job(mode[1:0], index, tb_below(MEM_WORDS), 1, 0);
+    tb_wait_idle();
+    // Again with every read answered in its grant cycle (latency 0): first with random grant
+    // delays and write backpressure, then with grant every cycle, where each word goes
+    // straight to the engine or, while the engine is busy, into the word buffer.
+    latency_zero_before = tb_cov_rd_latency[0];
+    u_mem.set_knobs(1'b0, 40, 3, 0, 3, 0);
+    u_mem.set_fixed_latency(0);
+    for (mode = 0; mode < 3; mode = mode + 1)
+      tb_push_job(mode[1:0], 0, 100 * mode + 11, words, tb_below(3));
+    tb_wait_idle();
+    u_mem.set_knobs(1'b1, 100, 0, 0, 1, 0);
+    u_mem.set_fixed_latency(0);
+    u_sink.set_knobs(1'b1, 100, 0, 0);
+    for (mode = 0; mode < 3; mode = mode + 1) tb_push_job(mode[1:0], 0, 100 * mode + 13, words, 0);
     tb_end_check();
     for (mode = 0; mode < 3; mode = mode + 1) begin
-      if (tb_mode_writes[mode] != 2 * words) begin
+      if (tb_mode_writes[mode] != 4 * words) begin
         $display("ERROR: mode %s: %0d corner words checked, expected %0d", tb_mode_name(mode[1:0]),
-                 tb_mode_writes[mode], 2 * words);
+                 tb_mode_writes[mode], 4 * words);
         tb_fail("corners_incomplete");
       end
     end
-    $display("INFO: %0d corner words in each mode", words);
+    if (tb_cov_rd_latency[0] - latency_zero_before != 6 * words) begin
+      $display("ERROR: %0d reads answered in the grant cycle, expected %0d",
+               tb_cov_rd_latency[0] - latency_zero_before, 6 * words);
+      tb_fail("corners_latency_0");
+    end
+    $display("INFO: %0d corner words in each mode, %0d of them twice at read latency 0", words,
+             words);
+    tb_require(tb_cov_rd_latency[0], "read_latency_0");
   endtask
 
   task automatic run_top_jobs();
@@ -951,6 +982,7 @@ module tb_fast_compressor;
       case (batch)
         0: begin
           u_mem.set_knobs(1'b0, 30, 4, 8, 4, 3);
+          u_mem.set_slow(5, 100, 300);
           u_sink.set_knobs(1'b0, 30, 4, 8);
         end
         1: begin
@@ -979,6 +1011,9 @@ module tb_fast_compressor;
     tb_require(tb_cov_wr_delay[1], "write_grant_delay_1");
     tb_require(tb_cov_wr_delay[2], "write_grant_delay_100_plus");
     tb_require(tb_cov_stray, "stray_rd_valid");
+    tb_require(tb_cov_rd_latency[0], "read_latency_0");
+    tb_require(tb_cov_rd_latency[1], "read_latency_1");
+    tb_require(tb_cov_rd_latency[2], "read_latency_100_plus");
   endtask
 
   task automatic run_top_reset();
@@ -1006,102 +1041,115 @@ module tb_fast_compressor;
     tb_require(tb_dropped_jobs, "jobs_dropped");
   endtask
 
+  // Grant every cycle, read latency 1 (the target's condition) and then 0; the same limits.
   task automatic run_top_perf();
     integer mode;
     integer size_index;
     integer words;
+    integer latency;
     reg     perf_failed;
     perf_failed = 1'b0;
-    u_mem.set_knobs(1'b1, 100, 0, 0, 1, 0);
     u_sink.set_knobs(1'b1, 100, 0, 0);
     // Worst-case word in every mode: zero runs the longest step sequence.
     for (words = 0; words < 64; words = words + 1) u_mem.write_word(tb_addr(words), 16'h0000);
-    for (mode = 0; mode < 3; mode = mode + 1) begin
-      for (size_index = 0; size_index < 3; size_index = size_index + 1) begin
-        words = (size_index == 0) ? 1 : (size_index == 1) ? 2 : 64;
-        tb_wait_idle();
-        tb_push_job(mode[1:0], 0, 0, words, 0);
-        tb_wait_idle();
-        $display("PERF mode=%s words=%0d first_byte=%0d limit_first=%0d done=%0d limit_done=%0d",
-                 tb_mode_name(mode[1:0]), words, tb_last_first_byte, PERF_FIRST_LIMIT,
-                 tb_last_done, PERF_WORD_LIMIT * words);
-        if (tb_last_first_byte < 0 || tb_last_first_byte > PERF_FIRST_LIMIT ||
-            tb_last_done > PERF_WORD_LIMIT * words)
-          perf_failed = 1'b1;
+    for (latency = 1; latency >= 0; latency = latency - 1) begin
+      tb_wait_idle();
+      u_mem.set_knobs(1'b1, 100, 0, 0, 1, 0);
+      u_mem.set_fixed_latency(latency);
+      for (mode = 0; mode < 3; mode = mode + 1) begin
+        for (size_index = 0; size_index < 3; size_index = size_index + 1) begin
+          words = (size_index == 0) ? 1 : (size_index == 1) ? 2 : 64;
+          tb_wait_idle();
+          tb_push_job(mode[1:0], 0, 0, words, 0);
+          tb_wait_idle();
+          $write("PERF mode=%s words=%0d read_latency=%0d ", tb_mode_name(mode[1:0]), words,
+                 latency);
+          $display("first_byte=%0d limit_first=%0d done=%0d limit_done=%0d", tb_last_first_byte,
+                   PERF_FIRST_LIMIT, tb_last_done, PERF_WORD_LIMIT * words);
+          if (tb_last_first_byte < 0 || tb_last_first_byte > PERF_FIRST_LIMIT ||
+              tb_last_done > PERF_WORD_LIMIT * words)
+            perf_failed = 1'b1;
+        end
       end
     end
     tb_end_check();
+    tb_require(tb_cov_rd_latency[0], "read_latency_0");
+    tb_require(tb_cov_rd_latency[1], "read_latency_1");
     if (perf_failed) tb_fail("perf_target");
   endtask
 
   // ---------------------------------------------------------------- main
   initial begin
-    rst_n               = 1'b0;
-    job_valid           = 1'b0;
-    job_mode            = 2'd0;
-    job_src_addr        = {ADDR_W{1'b0}};
-    job_dst_addr        = {ADDR_W{1'b0}};
-    job_count           = {(ADDR_W + 1) {1'b0}};
-    tb_finished         = 1'b0;
-    tb_cycle            = 0;
-    tb_stall            = 0;
-    tb_job_head         = 0;
-    tb_jobs_live        = 0;
-    tb_unfinished       = 0;
-    tb_serial           = 0;
-    tb_er_head          = 0;
-    tb_er_count         = 0;
-    tb_ew_head          = 0;
-    tb_ew_count         = 0;
-    tb_rd_outstanding   = 1'b0;
-    tb_words_returned   = 0;
-    tb_writes_posted    = 0;
-    tb_total_writes     = 0;
-    tb_done_total       = 0;
-    tb_dropped_jobs     = 0;
-    tb_mode_writes[0]   = 0;
-    tb_mode_writes[1]   = 0;
-    tb_mode_writes[2]   = 0;
-    tb_mode_writes[3]   = 0;
-    tb_release_edges    = 0;
-    tb_ready_up         = 1'b0;
-    tb_ready_dc_next    = 1'b0;
-    tb_reset_events     = 0;
-    tb_reset_seen       = 0;
-    tb_rd_wait          = 0;
-    tb_wr_wait          = 0;
-    tb_last_first_byte  = -1;
-    tb_last_done        = -1;
-    tb_prev_mode        = -1;
-    tb_cov_rd_delay[0]  = 0;
-    tb_cov_rd_delay[1]  = 0;
-    tb_cov_rd_delay[2]  = 0;
-    tb_cov_wr_delay[0]  = 0;
-    tb_cov_wr_delay[1]  = 0;
-    tb_cov_wr_delay[2]  = 0;
-    tb_cov_stray        = 0;
-    tb_cov_slot_full    = 0;
-    tb_cov_reject_mode  = 0;
-    tb_cov_reject_count = 0;
-    tb_cov_empty        = 0;
-    tb_cov_src_wrap     = 0;
-    tb_cov_dst_wrap     = 0;
-    tb_cov_mode_change  = 0;
-    tb_cov_full_count   = 0;
-    tb_cov_rst_rd_req   = 0;
-    tb_cov_rst_rd_out   = 0;
-    tb_cov_rst_engine   = 0;
-    tb_cov_rst_wr_req   = 0;
-    tb_cov_rst_slot     = 0;
-    tb_cov_rst_idle     = 0;
-    tb_cov_rst_short    = 0;
-    tb_snap_rd_req      = 1'b0;
-    tb_reset_pulses     = 0;
-    tb_snap_wr_req      = 1'b0;
-    tb_of_head          = 0;
-    tb_of_count_live    = 0;
-    tb_idle_cycles      = 0;
-    tb_cycle_limit      = 100000;
+    rst_n                = 1'b0;
+    job_valid            = 1'b0;
+    job_mode             = 2'd0;
+    job_src_addr         = {ADDR_W{1'b0}};
+    job_dst_addr         = {ADDR_W{1'b0}};
+    job_count            = {(ADDR_W + 1) {1'b0}};
+    tb_finished          = 1'b0;
+    tb_cycle             = 0;
+    tb_stall             = 0;
+    tb_job_head          = 0;
+    tb_jobs_live         = 0;
+    tb_unfinished        = 0;
+    tb_serial            = 0;
+    tb_er_head           = 0;
+    tb_er_count          = 0;
+    tb_ew_head           = 0;
+    tb_ew_count          = 0;
+    tb_rd_outstanding    = 1'b0;
+    tb_words_returned    = 0;
+    tb_writes_posted     = 0;
+    tb_total_writes      = 0;
+    tb_done_total        = 0;
+    tb_dropped_jobs      = 0;
+    tb_mode_writes[0]    = 0;
+    tb_mode_writes[1]    = 0;
+    tb_mode_writes[2]    = 0;
+    tb_mode_writes[3]    = 0;
+    tb_release_edges     = 0;
+    tb_ready_up          = 1'b0;
+    tb_ready_dc_next     = 1'b0;
+    tb_reset_events      = 0;
+    tb_reset_seen        = 0;
+    tb_rd_wait           = 0;
+    tb_wr_wait           = 0;
+    tb_last_first_byte   = -1;
+    tb_last_done         = -1;
+    tb_prev_mode         = -1;
+    tb_cov_rd_delay[0]   = 0;
+    tb_cov_rd_delay[1]   = 0;
+    tb_cov_rd_delay[2]   = 0;
+    tb_cov_wr_delay[0]   = 0;
+    tb_cov_wr_delay[1]   = 0;
+    tb_cov_wr_delay[2]   = 0;
+    tb_cov_rd_latency[0] = 0;
+    tb_cov_rd_latency[1] = 0;
+    tb_cov_rd_latency[2] = 0;
+    tb_rd_latency        = 0;
+    tb_cov_stray         = 0;
+    tb_cov_slot_full     = 0;
+    tb_cov_reject_mode   = 0;
+    tb_cov_reject_count  = 0;
+    tb_cov_empty         = 0;
+    tb_cov_src_wrap      = 0;
+    tb_cov_dst_wrap      = 0;
+    tb_cov_mode_change   = 0;
+    tb_cov_full_count    = 0;
+    tb_cov_rst_rd_req    = 0;
+    tb_cov_rst_rd_out    = 0;
+    tb_cov_rst_engine    = 0;
+    tb_cov_rst_wr_req    = 0;
+    tb_cov_rst_slot      = 0;
+    tb_cov_rst_idle      = 0;
+    tb_cov_rst_short     = 0;
+    tb_snap_rd_req       = 1'b0;
+    tb_reset_pulses      = 0;
+    tb_snap_wr_req       = 1'b0;
+    tb_of_head           = 0;
+    tb_of_count_live     = 0;
+    tb_idle_cycles       = 0;
+    tb_cycle_limit       = 100000;
     if (!$value$plusargs("test=%s", tb_test)) begin
       tb_test = "none";
       $display("ERROR: no +test=<name> given");

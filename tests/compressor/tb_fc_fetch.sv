@@ -1,7 +1,7 @@
 // tb_fc_fetch.sv: cycle-exact unit test of fc_fetch (test fetch_cycles), written from the
 // specification's "Top-level ports", "Flow control and ordering", "Reset" and "Unit interfaces".
 // A reference model of the read master predicts every output in every cycle; the memory answers
-// with random latency, stray and grant-cycle rd_valid, all from a seeded xorshift generator.
+// in the grant cycle (latency 0) or later, with stray rd_valid, from a seeded xorshift generator.
 module tb_fc_fetch;
   `include "fc_defs.vh"
 
@@ -74,6 +74,8 @@ module tb_fc_fetch;
   int                   ready_percent;
   int                   slow_memory_permille;
   int                   stray_percent;
+  // One grant in this many, with no answer due, is answered in its grant cycle.
+  int                   zero_latency_in;
 
   // Cover tally: each scenario must occur, or the test fails.
   int                   cover_issue;
@@ -83,6 +85,12 @@ module tb_fc_fetch;
   int                   cover_buffer_taken;
   int                   cover_buffer_long;
   int                   cover_grant_cycle_valid;
+  int                   cover_grant_answer_bypass;
+  int                   cover_grant_answer_buffered;
+  int                   cover_grant_no_answer;
+  int                   cover_issue_after_grant_answer;
+  int                   cover_stray_req_waiting;
+  int                   cover_stray_after_grant_answer;
   int                   cover_stray_empty;
   int                   cover_stray_full;
   int                   cover_blocked_out;
@@ -101,6 +109,7 @@ module tb_fc_fetch;
   int                   grant_wait;
   int                   latency_wait;
   logic                 bypass_last_edge;
+  logic                 grant_answer_last_edge;
 
   // Clock, watchdog, generator, checks and RESULT line, shared with the other unit testbench.
   `include "fc_unit_tb.svh"
@@ -129,8 +138,9 @@ module tb_fc_fetch;
       return;
     end
     issue       = jc_rd_want && !model_req && !model_out && !model_buf_valid;
-    // Data counts only with a read outstanding from an earlier grant edge.
-    arrive      = rd_valid && model_out;
+    model_post  = model_req && rd_gnt;
+    // Data counts for the read granted in this cycle (latency 0) or for the one outstanding.
+    arrive      = rd_valid && (model_out || model_post);
     offer_valid = model_buf_valid || arrive;
     offer_word  = model_buf_valid ? model_buf_word : rd_data;
     expect_bit("fe_rd_issue", fe_rd_issue, issue);
@@ -138,7 +148,6 @@ module tb_fc_fetch;
     if (model_req) expect_bus("rd_addr", 32'(rd_addr), 32'(model_addr));
     expect_bit("fe_word_valid", fe_word_valid, offer_valid);
     if (offer_valid) expect_bus("fe_word", 32'(fe_word), 32'(offer_word));
-    model_post     = model_req && rd_gnt;
     next_req       = model_req;
     next_addr      = model_addr;
     next_out       = model_out;
@@ -150,7 +159,9 @@ module tb_fc_fetch;
     end else if (model_post) begin
       next_req = 1'b0;
     end
-    if (model_post) next_out = 1'b1;
+    // Outstanding from the grant edge until the answer; never for a read answered in its
+    // grant cycle.
+    if (model_post && !rd_valid) next_out = 1'b1;
     else if (arrive) next_out = 1'b0;
     if (model_buf_valid && en_word_ready) begin
       next_buf_valid = 1'b0;
@@ -165,17 +176,27 @@ module tb_fc_fetch;
     logic issue;
     logic arrive;
     issue  = jc_rd_want && !model_req && !model_out && !model_buf_valid;
-    arrive = rd_valid && model_out;
+    arrive = rd_valid && (model_out || model_post);
     if (issue) cover_issue = cover_issue + 1;
+    if (issue && grant_answer_last_edge)
+      cover_issue_after_grant_answer = cover_issue_after_grant_answer + 1;
     if (issue && bypass_last_edge) cover_reissue_after_bypass = cover_reissue_after_bypass + 1;
     if (model_post) cover_post = cover_post + 1;
     if (arrive && en_word_ready) cover_bypass = cover_bypass + 1;
     if (arrive && !en_word_ready) cover_buffered = cover_buffered + 1;
     if (model_buf_valid && en_word_ready) cover_buffer_taken = cover_buffer_taken + 1;
     if (model_post && rd_valid) cover_grant_cycle_valid = cover_grant_cycle_valid + 1;
+    if (model_post && rd_valid && en_word_ready)
+      cover_grant_answer_bypass = cover_grant_answer_bypass + 1;
+    if (model_post && rd_valid && !en_word_ready)
+      cover_grant_answer_buffered = cover_grant_answer_buffered + 1;
+    if (model_post && !rd_valid) cover_grant_no_answer = cover_grant_no_answer + 1;
     if (rd_valid && !model_out && !model_req && !model_buf_valid)
       cover_stray_empty = cover_stray_empty + 1;
     if (rd_valid && !model_out && model_buf_valid) cover_stray_full = cover_stray_full + 1;
+    if (rd_valid && model_req && !rd_gnt) cover_stray_req_waiting = cover_stray_req_waiting + 1;
+    if (rd_valid && !arrive && grant_answer_last_edge)
+      cover_stray_after_grant_answer = cover_stray_after_grant_answer + 1;
     if (jc_rd_want && model_out) cover_blocked_out = cover_blocked_out + 1;
     if (jc_rd_want && model_buf_valid && !model_out)
       cover_blocked_buffer = cover_blocked_buffer + 1;
@@ -187,7 +208,8 @@ module tb_fc_fetch;
     if (buffer_age == LONG_WAIT) cover_buffer_long = cover_buffer_long + 1;
     if (grant_wait == LONG_WAIT) cover_long_grant = cover_long_grant + 1;
     if (latency_wait == LONG_WAIT) cover_long_latency = cover_long_latency + 1;
-    bypass_last_edge = arrive && en_word_ready;
+    bypass_last_edge       = arrive && en_word_ready;
+    grant_answer_last_edge = model_post && rd_valid;
   endtask
 
   task automatic commit_model;
@@ -204,17 +226,18 @@ module tb_fc_fetch;
     rst_n = 1'b0;
     #(1);
     check_reset_values("at reset assertion:");
-    model_req        = 1'b0;
-    model_out        = 1'b0;
-    model_buf_valid  = 1'b0;
-    next_req         = 1'b0;
-    next_out         = 1'b0;
-    next_buf_valid   = 1'b0;
-    model_post       = 1'b0;
-    buffer_age       = 0;
-    grant_wait       = 0;
-    latency_wait     = 0;
-    bypass_last_edge = 1'b0;
+    model_req              = 1'b0;
+    model_out              = 1'b0;
+    model_buf_valid        = 1'b0;
+    next_req               = 1'b0;
+    next_out               = 1'b0;
+    next_buf_valid         = 1'b0;
+    model_post             = 1'b0;
+    buffer_age             = 0;
+    grant_wait             = 0;
+    latency_wait           = 0;
+    bypass_last_edge       = 1'b0;
+    grant_answer_last_edge = 1'b0;
   endtask
 
   task automatic end_cycle;
@@ -257,6 +280,7 @@ module tb_fc_fetch;
         long_permille        = 0;
         slow_memory_permille = 0;
         stray_percent        = 0;
+        zero_latency_in      = 2;
       end
       1: begin
         want_percent         = 60;
@@ -265,6 +289,7 @@ module tb_fc_fetch;
         long_permille        = 5;
         slow_memory_permille = 5;
         stray_percent        = 5;
+        zero_latency_in      = 4;
       end
       2: begin
         // Engine busy for long stretches: the word waits in the buffer.
@@ -274,6 +299,7 @@ module tb_fc_fetch;
         long_permille        = 30;
         slow_memory_permille = 2;
         stray_percent        = 10;
+        zero_latency_in      = 3;
       end
       3: begin
         // Slow grant and slow memory.
@@ -283,6 +309,7 @@ module tb_fc_fetch;
         long_permille        = 20;
         slow_memory_permille = 20;
         stray_percent        = 5;
+        zero_latency_in      = 4;
       end
       default: begin
         want_percent         = 90;
@@ -291,6 +318,7 @@ module tb_fc_fetch;
         long_permille        = 2;
         slow_memory_permille = 2;
         stray_percent        = 20;
+        zero_latency_in      = 8;
       end
     endcase
     want_left  = 0;
@@ -318,13 +346,30 @@ module tb_fc_fetch;
     repeat (6) drive_cycle(1'b1, 10'h3C4, 1'b1, 1'b1, 16'hAAAA, 1'b0);
     drive_cycle(1'b1, 10'h3C5, 1'b0, 1'b0, 16'hBBBB, 1'b1);
     drive_cycle(1'b0, 10'h3C6, 1'b0, 1'b0, 16'hCCCC, 1'b1);
-    // Answer in the grant cycle itself: ignored, the read stays outstanding until a later answer.
+    // The specification's "Grant delay 1, latency 0": the answer in the grant cycle goes
+    // straight to the engine; nothing is left outstanding, so the next request rises at the
+    // edge after the grant, and a rd_valid in that cycle is stray.
     drive_cycle(1'b1, 10'h0F0, 1'b0, 1'b0, 16'h0000, 1'b1);
-    drive_cycle(1'b0, 10'h0F1, 1'b1, 1'b1, 16'hDEAD, 1'b1);
-    drive_cycle(1'b0, 10'h0F2, 1'b0, 1'b0, 16'h0001, 1'b1);
-    drive_cycle(1'b0, 10'h0F3, 1'b0, 1'b1, 16'h0F00, 1'b1);
-    drive_cycle(1'b0, 10'h0F4, 1'b0, 1'b1, 16'h0BAD, 1'b1);
-    drive_cycle(1'b0, 10'h0F5, 1'b0, 1'b0, 16'h0002, 1'b1);
+    drive_cycle(1'b0, 10'h0F1, 1'b0, 1'b0, 16'h0001, 1'b1);
+    drive_cycle(1'b0, 10'h0F2, 1'b1, 1'b1, 16'hD0D0, 1'b1);
+    drive_cycle(1'b1, 10'h0F3, 1'b0, 1'b1, 16'h0F00, 1'b1);
+    // A stray while the request waits for its grant; then grant and answer in one cycle with
+    // the engine busy: the word goes into the buffer, and with the buffer full a rd_valid is
+    // stray and no request rises until the engine takes the word.
+    drive_cycle(1'b0, 10'h0F4, 1'b0, 1'b1, 16'h0BAD, 1'b0);
+    drive_cycle(1'b1, 10'h0F5, 1'b1, 1'b1, 16'h5A5A, 1'b0);
+    drive_cycle(1'b1, 10'h0F6, 1'b1, 1'b1, 16'h0003, 1'b0);
+    drive_cycle(1'b1, 10'h0F7, 1'b0, 1'b0, 16'h0004, 1'b0);
+    drive_cycle(1'b1, 10'h0F8, 1'b0, 1'b1, 16'h0005, 1'b1);
+    // Buffer taken: the next request rises, is granted at once and answered in the grant cycle.
+    drive_cycle(1'b1, 10'h0F9, 1'b1, 1'b0, 16'h0006, 1'b1);
+    drive_cycle(1'b0, 10'h0FA, 1'b1, 1'b1, 16'hA5A5, 1'b1);
+    drive_cycle(1'b0, 10'h0FB, 1'b0, 1'b0, 16'h0007, 1'b1);
+    // A read not answered in its grant cycle is outstanding until a later answer (latency 1).
+    drive_cycle(1'b1, 10'h0FC, 1'b0, 1'b0, 16'h0008, 1'b1);
+    drive_cycle(1'b0, 10'h0FD, 1'b1, 1'b0, 16'h0009, 1'b1);
+    drive_cycle(1'b1, 10'h0FE, 1'b0, 1'b1, 16'h3C3C, 1'b1);
+    drive_cycle(1'b0, 10'h0FF, 1'b0, 1'b0, 16'h000A, 1'b1);
   endtask
 
   task automatic run_random;
@@ -332,6 +377,8 @@ module tb_fc_fetch;
     int   reset_cycles;
     logic drive_valid;
     logic drive_grant;
+    logic stale_now;
+    logic grant_answered;
     phase_left   = 0;
     reset_cycles = 0;
     answer_due   = -1;
@@ -352,31 +399,36 @@ module tb_fc_fetch;
       // The memory answers its read once, when due; an answer left over from before a reset
       // must come before the next grant, so the grant waits for it.
       drive_valid = 1'b0;
+      stale_now   = 1'b0;
       if (answer_due == 0) begin
         drive_valid = 1'b1;
         answer_due  = -1;
         if (answer_stale) cover_stale_answer = cover_stale_answer + 1;
+        stale_now    = answer_stale;
         answer_stale = 1'b0;
       end else if (answer_due > 0) begin
         answer_due = answer_due - 1;
       end else if (rand_below(100) < stray_percent && rand_below(4) == 0) begin
         drive_valid = 1'b1;
       end
-      drive_grant = grant_level && !answer_stale;
-      // Now and then an answer in the grant cycle itself; the real answer still follows.
-      if (drive_grant && rd_req === 1'b1 && answer_due < 0 && rand_below(8) == 0)
+      // A stale answer comes before the next grant, not in its cycle, where it would count.
+      drive_grant = grant_level && !answer_stale && !(drive_valid && stale_now);
+      // Now and then an answer in the grant cycle itself (latency 0); so is a stray that falls
+      // in a grant cycle. Either way no later answer follows.
+      if (drive_grant && rd_req === 1'b1 && answer_due < 0 && rand_below(zero_latency_in) == 0)
         drive_valid = 1'b1;
-      jc_rd_want    = want_level;
-      jc_rd_addr    = ADDR_W'(rand32());
-      rd_gnt        = drive_grant;
-      rd_valid      = drive_valid;
-      rd_data       = 16'(rand32());
-      en_word_ready = ready_level;
+      grant_answered = drive_grant && rd_req === 1'b1 && drive_valid;
+      jc_rd_want     = want_level;
+      jc_rd_addr     = ADDR_W'(rand32());
+      rd_gnt         = drive_grant;
+      rd_valid       = drive_valid;
+      rd_data        = 16'(rand32());
+      en_word_ready  = ready_level;
       #1;
       check_cycle();
       if (rst_n === 1'b1) begin
         tally_cycle();
-        if (model_post) answer_due = draw_latency() - 1;
+        if (model_post && !grant_answered) answer_due = draw_latency() - 1;
         // Now and then an asynchronous reset, often with a read pending, outstanding or a word
         // buffered; sometimes a pulse that falls and rises between two edges.
         if (rand_below(
@@ -416,68 +468,76 @@ module tb_fc_fetch;
   endtask
 
   initial begin
-    clk                        = 1'b0;
-    rst_n                      = 1'b0;
-    jc_rd_want                 = 1'b0;
-    jc_rd_addr                 = '0;
-    rd_gnt                     = 1'b0;
-    rd_data                    = '0;
-    rd_valid                   = 1'b0;
-    en_word_ready              = 1'b0;
-    errors                     = 0;
-    checks                     = 0;
-    edge_index                 = 0;
-    watchdog_limit             = RANDOM_CYCLES + 2000;
-    model_req                  = 1'b0;
-    model_addr                 = '0;
-    model_out                  = 1'b0;
-    model_buf_valid            = 1'b0;
-    model_buf_word             = '0;
-    next_req                   = 1'b0;
-    next_addr                  = '0;
-    next_out                   = 1'b0;
-    next_buf_valid             = 1'b0;
-    next_buf_word              = '0;
-    model_post                 = 1'b0;
-    answer_due                 = -1;
-    answer_stale               = 1'b0;
-    want_left                  = 0;
-    want_level                 = 1'b0;
-    grant_left                 = 0;
-    grant_level                = 1'b0;
-    ready_left                 = 0;
-    ready_level                = 1'b0;
-    want_percent               = 50;
-    grant_percent              = 50;
-    ready_percent              = 50;
-    long_permille              = 0;
-    slow_memory_permille       = 0;
-    stray_percent              = 0;
-    cover_issue                = 0;
-    cover_post                 = 0;
-    cover_bypass               = 0;
-    cover_buffered             = 0;
-    cover_buffer_taken         = 0;
-    cover_buffer_long          = 0;
-    cover_grant_cycle_valid    = 0;
-    cover_stray_empty          = 0;
-    cover_stray_full           = 0;
-    cover_blocked_out          = 0;
-    cover_blocked_buffer       = 0;
-    cover_blocked_req          = 0;
-    cover_grant_idle           = 0;
-    cover_long_grant           = 0;
-    cover_long_latency         = 0;
-    cover_reissue_after_bypass = 0;
-    cover_reset_req            = 0;
-    cover_reset_out            = 0;
-    cover_reset_buffer         = 0;
-    cover_stale_answer         = 0;
-    cover_short_pulse          = 0;
-    buffer_age                 = 0;
-    grant_wait                 = 0;
-    latency_wait               = 0;
-    bypass_last_edge           = 1'b0;
+    clk                            = 1'b0;
+    rst_n                          = 1'b0;
+    jc_rd_want                     = 1'b0;
+    jc_rd_addr                     = '0;
+    rd_gnt                         = 1'b0;
+    rd_data                        = '0;
+    rd_valid                       = 1'b0;
+    en_word_ready                  = 1'b0;
+    errors                         = 0;
+    checks                         = 0;
+    edge_index                     = 0;
+    watchdog_limit                 = RANDOM_CYCLES + 2000;
+    model_req                      = 1'b0;
+    model_addr                     = '0;
+    model_out                      = 1'b0;
+    model_buf_valid                = 1'b0;
+    model_buf_word                 = '0;
+    next_req                       = 1'b0;
+    next_addr                      = '0;
+    next_out                       = 1'b0;
+    next_buf_valid                 = 1'b0;
+    next_buf_word                  = '0;
+    model_post                     = 1'b0;
+    answer_due                     = -1;
+    answer_stale                   = 1'b0;
+    want_left                      = 0;
+    want_level                     = 1'b0;
+    grant_left                     = 0;
+    grant_level                    = 1'b0;
+    ready_left                     = 0;
+    ready_level                    = 1'b0;
+    want_percent                   = 50;
+    grant_percent                  = 50;
+    ready_percent                  = 50;
+    long_permille                  = 0;
+    slow_memory_permille           = 0;
+    stray_percent                  = 0;
+    zero_latency_in                = 4;
+    cover_issue                    = 0;
+    cover_post                     = 0;
+    cover_bypass                   = 0;
+    cover_buffered                 = 0;
+    cover_buffer_taken             = 0;
+    cover_buffer_long              = 0;
+    cover_grant_cycle_valid        = 0;
+    cover_grant_answer_bypass      = 0;
+    cover_grant_answer_buffered    = 0;
+    cover_grant_no_answer          = 0;
+    cover_issue_after_grant_answer = 0;
+    cover_stray_req_waiting        = 0;
+    cover_stray_after_grant_answer = 0;
+    cover_stray_empty              = 0;
+    cover_stray_full               = 0;
+    cover_blocked_out              = 0;
+    cover_blocked_buffer           = 0;
+    cover_blocked_req              = 0;
+    cover_grant_idle               = 0;
+    cover_long_grant               = 0;
+    cover_long_latency             = 0;
+    cover_reissue_after_bypass     = 0;
+    cover_reset_req                = 0;
+    cover_reset_out                = 0;
+    cover_reset_buffer             = 0;
+    cover_stale_answer             = 0;
+    cover_short_pulse              = 0;
+    buffer_age                     = 0;
+    grant_wait                     = 0;
+    latency_wait                   = 0;
+    bypass_last_edge               = 1'b0;
+    grant_answer_last_edge         = 1'b0;
     start_test("fetch_cycles", DEFAULT_SEED, 32'hFE7C_0A57);
     @(negedge clk);
     if (test_name == "fetch_cycles") begin
@@ -490,6 +550,12 @@ module tb_fc_fetch;
       check_cover("buffer_taken", cover_buffer_taken);
       check_cover("buffer_held_100_clocks", cover_buffer_long);
       check_cover("rd_valid_in_grant_cycle", cover_grant_cycle_valid);
+      check_cover("grant_cycle_answer_bypass", cover_grant_answer_bypass);
+      check_cover("grant_cycle_answer_buffered", cover_grant_answer_buffered);
+      check_cover("grant_without_answer", cover_grant_no_answer);
+      check_cover("issue_after_grant_cycle_answer", cover_issue_after_grant_answer);
+      check_cover("stray_rd_valid_request_waiting", cover_stray_req_waiting);
+      check_cover("stray_rd_valid_after_grant_cycle_answer", cover_stray_after_grant_answer);
       check_cover("stray_rd_valid_idle", cover_stray_empty);
       check_cover("stray_rd_valid_buffer_full", cover_stray_full);
       check_cover("want_blocked_by_outstanding", cover_blocked_out);
