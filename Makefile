@@ -1,126 +1,183 @@
-# Makefile: lint, test, perf and elab of the FAST compressor; pnr runs the release flow.
-# Run from the repository root. Build products go to build/, logs to build/logs/.
+# Makefile: lint, elab, test, perf, coverage, formal, mutants, pnr and gls of every word-pack block.
+# Each block registers its files and tests in tests/<block>/tests.mk (format: tests/compressor/
+# tests.mk); BLOCK=<name> selects one. Run from the repository root; products go to build/.
 
 B     := build
 LOGS  := $(B)/logs
-FLIST := rtl/compressor/compressor.f
-T     := tests/compressor
-INCS  := -Irtl/compressor -Irtl/common -I$(T)
-TOP   := fast_compressor
 
 # Wall-clock limit of one simulation run, in seconds, behind each testbench's cycle watchdog.
 export RUN_TIMEOUT ?= 600
-# Seed of the random-initial-state build; +seed=<n> is passed only when SEED is set.
+# Seed of the random-initial-state builds; +seed=<n> is passed only when SEED is set.
 XSEED ?= 1
 SEED  ?=
 # Known issues: sim:test pairs that still run and are reported but do not fail the exit code.
 KNOWN_FAIL :=
+# Parallel jobs of each Verilator build (0: one per core); CI lowers it, as builds run side by side.
+VL_JOBS ?= 0
 
-# Testbenches, their own files after the reference model package, their checkers and tests.
-PKG := $(T)/fc_ref_pkg.sv
-TBS := tb_fast_compressor tb_fc_engine tb_fc_state_counter tb_fc_fetch tb_fc_store tb_gls_reset
-FILES_tb_fc_state_counter := $(T)/tb_fc_state_counter.sv
-FILES_tb_fc_engine        := $(T)/tb_fc_engine.sv
-FILES_tb_fc_fetch         := $(T)/tb_fc_fetch.sv
-FILES_tb_fc_store         := $(T)/tb_fc_store.sv
-FILES_tb_gls_reset        := $(T)/tb_gls_reset.sv
-FILES_tb_fast_compressor  := $(T)/fc_mem_model.sv $(T)/fc_sink_model.sv \
-    $(wildcard $(T)/fc_scoreboard.sv) $(T)/tb_fast_compressor.sv
-UNIT_CHECKERS := $(T)/fc_counter_checker.sv $(T)/fc_engine_checker.sv $(T)/fc_unit_bind.sv
-CHECKERS_tb_fc_state_counter := $(UNIT_CHECKERS)
-CHECKERS_tb_fc_engine        := $(UNIT_CHECKERS)
-CHECKERS_tb_fc_fetch         := $(T)/fc_fetch_checker.sv $(T)/fc_ctrl_bind.sv
-CHECKERS_tb_fc_store         := $(T)/fc_store_checker.sv $(T)/fc_ctrl_bind.sv
-CHECKERS_tb_gls_reset         = $(CHECKERS_tb_fast_compressor)
-CHECKERS_tb_fast_compressor  := $(UNIT_CHECKERS) $(T)/fc_port_checker.sv $(T)/fc_top_bind.sv \
-    $(T)/fc_fetch_checker.sv $(T)/fc_store_checker.sv $(T)/fc_job_ctrl_checker.sv \
-    $(T)/fc_ctrl_bind.sv
-TESTS_tb_fc_state_counter := counter_sequences
-TESTS_tb_fc_engine        := engine_exhaustive engine_backpressure engine_reset
-TESTS_tb_fc_fetch         := fetch_cycles
-TESTS_tb_fc_store         := store_cycles
-TESTS_tb_gls_reset        := gls_reset
-TESTS_tb_fast_compressor  := top_exhaustive top_corners top_jobs top_random top_reset top_perf
-XTESTS_tb_fast_compressor := top_xinit
-# Also run with a 4-bit address space, where wrap and full-length jobs come often; top_corners
-# needs more words than 16 and top_exhaustive is covered by the default build.
-NARROW_W := 4
-NTESTS_tb_fast_compressor := top_jobs top_random top_reset
+export TMPDIR ?= /tmp
+.SECONDEXPANSION:
 
-# Runs as sim/test: each test in Icarus and Verilator, the XTESTS in the random-initial-state
-# Verilator build. Icarus runs, the longest, come first so that make -j starts them first.
-TESTS := $(foreach tb,$(TBS),$(TESTS_$(tb)))
-RUNS  := $(addprefix icarus/,$(TESTS)) $(addprefix verilator/,$(TESTS)) \
-    $(foreach tb,$(TBS),$(addprefix verilator-xinit/,$(XTESTS_$(tb)))) \
-    $(foreach tb,$(TBS),$(addprefix verilator-narrow/,$(NTESTS_$(tb))))
-tb_of = $(firstword $(foreach tb,$(TBS),$(if $(filter $(1),$(TESTS_$(tb)) $(XTESTS_$(tb))),$(tb))))
+# ---------------------------------------------------------------- registration
+BLOCKS :=
+include $(sort $(wildcard tests/*/tests.mk))
 
-SOURCES  := $(wildcard rtl/*/*.v rtl/*/*.vh $(FLIST) $(T)/*.sv $(T)/*.svh)
-FMT      := $(wildcard rtl/*/*.v rtl/*/*.vh tests/*/*.sv tests/*/*.svh tests/*/*.v formal/*/*.sv)
-VERILATE := verilator --binary --timing --assert -j 0 $(INCS)
-SEEDARG   = $(if $(SEED),+seed=$(SEED))
-RUN_verilator       = $(B)/verilator/$(2)/V$(2) +test=$(1) $(SEEDARG)
-RUN_verilator-xinit = $(B)/verilator-xinit/$(2)/V$(2) +test=$(1) $(SEEDARG) \
-    +verilator+rand+reset+2 +verilator+seed+$(XSEED)
-RUN_verilator-narrow = $(B)/verilator-narrow/$(2)/V$(2) +test=$(1) $(SEEDARG)
-RUN_icarus          = vvp -n $(B)/icarus/$(2)/$(2).vvp +test=$(1) $(SEEDARG)
+ifneq ($(words $(BLOCKS)),$(words $(sort $(BLOCKS))))
+  $(error a block is registered twice: $(BLOCKS))
+endif
+BLOCK ?=
+ifneq ($(filter-out $(BLOCKS),$(BLOCK))$(word 2,$(BLOCK)),)
+  $(error BLOCK=$(BLOCK) is not a registered block; registered: $(BLOCKS))
+endif
+SEL     := $(or $(BLOCK),$(BLOCKS))
+ALL_TBS := $(foreach b,$(BLOCKS),$(TBS_$(b)))
+tbs_of   = $(foreach b,$(1),$(TBS_$(b)))
+tb_tests = $(TESTS_$(1)) $(XTESTS_$(1)) $(foreach v,$(VARIANTS_$(1)),$(VTESTS_$(1)_$(v)))
+# BLOCK_OF_<tb> and TB_OF_<test>; a testbench or test name used twice stops make here.
+$(foreach b,$(BLOCKS),$(foreach tb,$(TBS_$(b)), \
+  $(if $(BLOCK_OF_$(tb)),$(error testbench $(tb) is registered twice)) \
+  $(if $(filter xinit,$(VARIANTS_$(tb))),$(error $(tb): variant name xinit is taken)) \
+  $(eval BLOCK_OF_$(tb) := $(b)) \
+  $(foreach t,$(sort $(call tb_tests,$(tb))), \
+    $(if $(TB_OF_$(t)),$(error test $(t) is registered twice)) \
+    $(eval TB_OF_$(t) := $(tb)))))
+
+# A file list's words: +incdir+ lines and sources, comments dropped; a missing list stays "-f
+# <list>", so that its builds fail. Files named twice (shared rtl/common files) are kept once.
+uniq       = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
+flist_words = $(if $(wildcard $(1)),$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1)),-f $(1))
+rtl_args   = $(patsubst +incdir+%,-I%,$(call uniq,$(foreach f,$(1), \
+    $(if $(filter %.f,$(f)),$(call flist_words,$(f)),$(f)))))
+$(foreach tb,$(ALL_TBS), \
+  $(eval RTLARGS_$(tb) := $(call rtl_args,$(or $(RTL_$(tb)),$(FLIST_$(BLOCK_OF_$(tb)))))) \
+  $(eval INCS_$(tb) := $(call uniq,-Irtl/$(BLOCK_OF_$(tb)) -Itests/$(BLOCK_OF_$(tb)) -Irtl/common \
+      $(patsubst %/,-I%,$(dir $(PKG_$(tb)))))))
+
+# Runs as <sim>/<test>: Icarus runs (the longest) first, so that make -j starts them first.
+runs_of = $(foreach tb,$(1),$(addprefix icarus/,$(TESTS_$(tb)))) \
+    $(foreach tb,$(1),$(addprefix verilator/,$(TESTS_$(tb)))) \
+    $(foreach tb,$(1),$(addprefix verilator-xinit/,$(XTESTS_$(tb)))) \
+    $(foreach tb,$(1),$(foreach v,$(VARIANTS_$(tb)), \
+      $(addprefix verilator-$(v)/,$(VTESTS_$(tb)_$(v)))))
+RUNS     := $(call runs_of,$(call tbs_of,$(SEL)))
+ALL_RUNS := $(call runs_of,$(ALL_TBS))
+
+# Blocks of the selection that have what each target needs; the others are named as not run.
+has_top   = $(foreach b,$(SEL),$(if $(TOP_$(b)),$(b)))
+LINT_BLOCKS := $(call has_top)
+NO_TOP      := $(filter-out $(LINT_BLOCKS),$(SEL))
+ELAB_BLOCKS := $(call has_top)
+cov_runs     = $(foreach tb,$(TBS_$(1)),$(addprefix verilator/,$(TESTS_$(tb))) \
+    $(addprefix verilator-xinit/,$(XTESTS_$(tb))))
+COV_BLOCKS  := $(foreach b,$(SEL),$(if $(FLIST_$(b)),$(if $(call cov_runs,$(b)),$(b))))
+FORMAL_SBY  := $(foreach b,$(SEL),$(sort $(wildcard formal/$(b)/*.sby)))
+FORMAL_JOBS := $(patsubst formal/%.sby,formal-run/%,$(FORMAL_SBY))
+MUT_BLOCKS  := $(foreach b,$(SEL),$(if $(MUTANTS_$(b)),$(b)))
+PERF_RUNS   := $(foreach b,$(SEL),$(PERF_$(b)))
+PNR_BLOCKS  := $(foreach b,$(call has_top),$(if $(wildcard flow/$(b)/config.mk),$(b)))
+GLS_BLOCKS  := $(foreach b,$(SEL),$(if $(GLS_TESTS_$(b)),$(b)))
+# not_run TARGET,BLOCKS_RUN,REASON: names the selected blocks that the target does not run.
+not_run = @$(if $(strip $(2)),$(if $(filter-out $(2),$(SEL)),echo "$(1): not run for \
+    $(filter-out $(2),$(SEL)) ($(3))",:),echo "$(1): nothing to run for $(SEL) ($(3))")
+
+# ---------------------------------------------------------------- common rules
+SOURCES := $(shell find rtl/ tests/ -type f ! -path 'tests/mutants/*' ! -name '*.sh' 2>/dev/null)
+FMT_DIRS := $(strip $(if $(BLOCK),$(wildcard rtl/$(BLOCK)/ tests/$(BLOCK)/ formal/$(BLOCK)/), \
+    rtl/ tests/ formal/))
+FMT     := $(sort $(shell find $(FMT_DIRS) -type f \
+    \( -name '*.v' -o -name '*.vh' -o -name '*.sv' -o -name '*.svh' \) 2>/dev/null))
+SEEDARG  = $(if $(SEED),+seed=$(SEED))
 
 # Fails with a clear message when a tool is not on PATH.
 need = @for tool in $(1); do \
     command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done
-# Compiles; the stamp 'built' marks success. A build error is recorded, and its runs fail.
-compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $*"; \
-    if $(2) >$(LOGS)/build.$(1).$*.log 2>&1; then touch $@; \
-    else echo "BUILD FAILED $(1) $*: see $(LOGS)/build.$(1).$*.log"; fi
+# compile LABEL,TB,COMMAND: the stamp 'built' marks success; a build error is recorded and the
+# build's runs fail.
+compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $(2)"; \
+    if $(3) >$(LOGS)/build.$(1).$(2).log 2>&1; then touch $@; \
+    else echo "BUILD FAILED $(1) $(2): see $(LOGS)/build.$(1).$(2).log"; fi
 
-export TMPDIR ?= /tmp
-
-.PHONY: help lint test perf elab coverage formal mutants pnr gls clean $(addprefix run/,$(RUNS))
+.PHONY: help ci lint lint-format elab test perf coverage formal mutants pnr gls gls-netlist clean \
+    $(addprefix run/,$(ALL_RUNS)) $(addprefix lint/,$(BLOCKS)) $(addprefix elab/,$(BLOCKS)) \
+    $(addprefix coverage/,$(BLOCKS)) $(addprefix pnr/,$(BLOCKS)) $(addprefix gls/,$(BLOCKS)) \
+    $(FORMAL_JOBS)
 help:
-	@echo "make lint test elab   CI: lint, every simulation run, Yosys elaboration checks"
-	@echo "make perf             clocks per word (engine) and per job (top level), Verilator"
-	@echo "make coverage         line and branch coverage of rtl/ and the cover points, Verilator"
-	@echo "make formal           SymbiYosys proofs and cover points, formal/compressor/*.sby"
-	@echo "make mutants          30 deliberate RTL faults against their killing tests (eqy for equivalents)"
-	@echo "make pnr              release flow to routed layout, sign-off check and gls (FLOW_HOME)"
-	@echo "make gls              gate-level tests of the synthesized netlist (after make pnr)"
-	@echo "make clean            remove $(B)/"
+	@echo "make ci                lint elab formal mutants coverage and every run, then test (CI)"
+	@echo "make lint test elab    Verilator and slang lint, Verible format; every run; Yosys checks"
+	@echo "make perf              the clocks and throughput figures of each block's PERF runs"
+	@echo "make coverage          line, branch and cover-point coverage over the Verilator runs"
+	@echo "make formal            SymbiYosys proofs and cover tasks, formal/<block>/*.sby"
+	@echo "make mutants           each block's deliberate RTL faults against their killing tests"
+	@echo "make pnr               release flow, sign-off check and gls (FLOW_HOME, PDK_ROOT)"
+	@echo "make gls               gate-level tests of the synthesized netlists (after make pnr)"
+	@echo "make clean             remove $(B)/"
+	@echo "blocks: $(BLOCKS); BLOCK=<name> selects one"
 	@echo "variables: SEED=<n> overrides every test's default seed; XSEED=<n> ($(XSEED))"
 
-lint:
-	$(call need,verilator slang verible-verilog-format)
-	@test -n "$(FMT)" || { echo "lint: no source files found"; exit 1; }
-	verilator --lint-only -Wall $(INCS) rtl/lint_waivers.vlt -f $(FLIST) --top-module $(TOP)
-	slang -q -Wextra -Werror -f $(FLIST) --top $(TOP)
-	@echo "fc_defs.vh on its own, outside any module:"
-	verilator --lint-only -Wall rtl/lint_waivers.vlt rtl/compressor/fc_defs.vh
-	slang -q -Wextra -Werror -Wno-missing-top rtl/compressor/fc_defs.vh
-	@echo "verible-verilog-format --verify: $(words $(FMT)) files under rtl/, tests/ and formal/"
-	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
+# CI: every check side by side under make -j; the test summary waits for all of them, so that
+# its closing line comes last. With -k a failing check still lets every run finish.
+ci: $(addprefix run/,$(RUNS)) formal mutants coverage lint elab .WAIT test
+
+# ---------------------------------------------------------------- lint
+lint: lint-format $(addprefix lint/,$(LINT_BLOCKS))
+	@$(if $(NO_TOP),echo "lint: Verilator and slang not run for $(NO_TOP) (no top module)")
 	@echo "lint: clean"
 
-# Verilator builds carry the bound checkers; Icarus builds leave them out.
-VL_FILES = -f $(FLIST) $(PKG) $(CHECKERS_$*) $(FILES_$*)
+lint-format:
+	$(call need,verible-verilog-format)
+	@test -n "$(FMT)" || { echo "lint: no source files found"; exit 1; }
+	@echo "verible-verilog-format --verify: $(words $(FMT)) files under $(FMT_DIRS)"
+	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
+
+# The shared waivers, then the block's own (WAIVERS_<block>), each waiver with its reason.
+lint_vlt = rtl/lint_waivers.vlt $(WAIVERS_$(1))
+$(addprefix lint/,$(BLOCKS)): lint/%:
+	$(call need,verilator slang)
+	verilator --lint-only -Wall -Irtl/$* -Irtl/common $(call lint_vlt,$*) -f $(FLIST_$*) \
+	    --top-module $(TOP_$*)
+	slang -q -Wextra -Werror -f $(FLIST_$*) --top $(TOP_$*)
+	@for defs in $(DEFS_$*); do \
+	  echo "$$defs on its own, outside any module:"; \
+	  echo "verilator --lint-only -Wall $(call lint_vlt,$*) $$defs"; \
+	  verilator --lint-only -Wall $(call lint_vlt,$*) $$defs || exit 1; \
+	  echo "slang -q -Wextra -Werror -Wno-missing-top $$defs"; \
+	  slang -q -Wextra -Werror -Wno-missing-top $$defs || exit 1; \
+	done
+
+# ---------------------------------------------------------------- simulation builds
+# Verilator builds carry the bound checkers and the block's cover points, and collect line and
+# branch coverage (make coverage reads the data of these runs); Icarus builds leave them out.
+VERILATE = verilator --binary --timing --assert -j $(VL_JOBS) --coverage-line --coverage-user
+vl_args  = $(INCS_$(1)) --top-module $(1) rtl/coverage_waivers.vlt $(RTLARGS_$(1)) \
+    $(PKG_$(1)) $(CHECKERS_$(1)) $(FILES_$(1)) $(COVER_$(BLOCK_OF_$(1)))
 $(B)/verilator/%/built: $(SOURCES)
-	$(call compile,verilator,$(VERILATE) --top-module $* -Mdir $(@D) $(VL_FILES))
+	$(call compile,verilator,$*,$(VERILATE) -Mdir $(@D) $(call vl_args,$*))
 $(B)/verilator-xinit/%/built: $(SOURCES)
-	$(call compile,verilator-xinit,$(VERILATE) --x-initial unique --x-assign unique \
-	    --top-module $* -Mdir $(@D) $(VL_FILES))
-$(B)/verilator-narrow/%/built: $(SOURCES)
-	$(call compile,verilator-narrow,$(VERILATE) -GADDR_W=$(NARROW_W) \
-	    --top-module $* -Mdir $(@D) $(VL_FILES))
+	$(call compile,verilator-xinit,$*,$(VERILATE) --x-initial unique --x-assign unique \
+	    -Mdir $(@D) $(call vl_args,$*))
+# Variants: the stem is <variant>/<tb>.
+$(B)/verilator-%/built: $(SOURCES)
+	$(call compile,verilator-$(*D),$(*F),$(VERILATE) $(VPARAMS_$(*F)_$(*D)) -Mdir $(@D) \
+	    $(call vl_args,$(*F)))
 $(B)/icarus/%/built: $(SOURCES)
-	$(call compile,icarus,iverilog -g2012 $(INCS) -s $* -o $(@D)/$*.vvp \
-	    -f $(FLIST) $(PKG) $(FILES_$*))
+	$(call compile,icarus,$*,iverilog -g2012 $(INCS_$*) -s $* -o $(@D)/$*.vvp \
+	    $(RTLARGS_$*) $(PKG_$*) $(FILES_$*))
 
-.SECONDEXPANSION:
-$(addprefix run/,$(RUNS)): run/%: $(B)/$$(*D)/$$(call tb_of,$$(*F))/built
-	@tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $< \
-	    $(call RUN_$(*D),$(*F),$(call tb_of,$(*F)))
+# Each Verilator run writes its own coverage data file, removed first so that none is stale.
+COV_DAT  = $(B)/coverage-data/$(subst /,.,$(1)).dat
+run_args = $(if $(filter icarus,$(1)),vvp -n $(B)/icarus/$(3)/$(3).vvp +test=$(2) $(SEEDARG), \
+    $(B)/$(1)/$(3)/V$(3) +test=$(2) $(SEEDARG) \
+    $(if $(filter verilator-xinit,$(1)),+verilator+rand+reset+2 +verilator+seed+$(XSEED)) \
+    +verilator+coverage+file+$(call COV_DAT,$(1)/$(2)))
+$(addprefix run/,$(ALL_RUNS)): run/%: $(B)/$$(*D)/$$(TB_OF_$$(*F))/built
+	@$(if $(filter icarus,$(*D)),,mkdir -p $(B)/coverage-data; rm -f $(call COV_DAT,$*);) \
+	tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $< $(call run_args,$(*D),$(*F),$(TB_OF_$(*F)))
 
-# Prints the clocks-per-word and per-job figures, then the closing line, which counts every
-# run; only failures outside KNOWN_FAIL fail the exit code.
+# ---------------------------------------------------------------- test and perf
+# Prints the figures of the PERF runs, then the closing line, which counts every run of the
+# selected blocks; only failures outside KNOWN_FAIL fail the exit code.
 test: $(addprefix run/,$(RUNS))
+	$(call not_run,test,$(foreach b,$(SEL),$(if $(call runs_of,$(TBS_$(b))),$(b))),no tests registered)
 	@pass=0; fail=0; known=; bad=; \
 	for run in $(RUNS); do \
 	  pair=$$(echo $$run | tr / :); res=$(LOGS)/$$(echo $$run | tr / .).res; \
@@ -128,7 +185,7 @@ test: $(addprefix run/,$(RUNS))
 	  fail=$$((fail + 1)); \
 	  case " $(KNOWN_FAIL) " in *" $$pair "*) known="$$known $$pair";; *) bad="$$bad $$pair";; esac; \
 	done; \
-	for run in verilator/engine_exhaustive verilator/top_perf; do \
+	for run in $(PERF_RUNS); do \
 	  grep -hE '^(CLOCKS|PERF) ' $(LOGS)/$$(echo $$run | tr / .).log 2>/dev/null \
 	    || echo "no figures from $$run"; \
 	done; \
@@ -139,207 +196,234 @@ test: $(addprefix run/,$(RUNS))
 	done; \
 	echo "$$pass passed, $$fail failed"; [ -z "$$bad" ]
 
-perf: run/verilator/engine_exhaustive run/verilator/top_perf
-	@for test in engine_exhaustive top_perf; do \
-	  log=$(LOGS)/verilator.$$test; \
-	  grep -qx "PASS verilator:$$test" $$log.res || { echo "perf: $$test failed"; exit 1; }; \
-	  grep -E '^(CLOCKS|PERF)' $$log.log || { echo "perf: $$test printed no figures"; exit 1; }; \
+perf: $(addprefix run/,$(PERF_RUNS))
+	$(call not_run,perf,$(foreach b,$(SEL),$(if $(PERF_$(b)),$(b))),no PERF_ runs registered)
+	@for run in $(PERF_RUNS); do \
+	  pair=$$(echo $$run | tr / :); log=$(LOGS)/$$(echo $$run | tr / .); \
+	  grep -qx "PASS $$pair" $$log.res || { echo "perf: $$pair failed"; exit 1; }; \
+	  grep -E '^(CLOCKS|PERF)' $$log.log || { echo "perf: $$pair printed no figures"; exit 1; }; \
 	done
 
-# Code and functional coverage, Verilator only: each testbench built with --coverage-line and
-# --coverage-user, with its bound checkers, fc_cover and the exclusions of
-# rtl/coverage_waivers.vlt; every test of the test list on its default seed (SEED is not passed),
-# top_xinit in its random-initial-state build on XSEED; then tests/coverage_report.sh over the
-# data of the passing runs. Verilator 5.052 files each decision arm once, as a line or a branch
-# point: "line" counts procedural blocks, case items and the arms of an if that is followed by an
-# else if or ends such a chain with an explicit else; "branch" counts the then and else arms
-# (implicit else included) of every other if and both arms of every ?:. Continuous assignments
-# without ?: have no points; toggle and expression coverage are not collected.
-COV_RUNS  := $(addprefix coverage/,$(TESTS)) \
-    $(foreach tb,$(TBS),$(addprefix coverage-xinit/,$(XTESTS_$(tb))))
-COV_BUILT := $(foreach tb,$(TBS),$(B)/coverage/$(tb)/built) \
-    $(foreach tb,$(TBS),$(if $(XTESTS_$(tb)),$(B)/coverage-xinit/$(tb)/built))
-COV_FLAGS := --coverage-line --coverage-user
-COV_FILES  = rtl/coverage_waivers.vlt $(VL_FILES) $(T)/fc_cover.sv $(T)/fc_cover_bind.sv
-COV_DAT    = $(B)/coverage-data/$(subst /,.,$(1)).dat
-RUNCOV_coverage       = $(B)/coverage/$(2)/V$(2) +test=$(1)
-RUNCOV_coverage-xinit = $(B)/coverage-xinit/$(2)/V$(2) +test=$(1) \
-    +verilator+rand+reset+2 +verilator+seed+$(XSEED)
-
-.PHONY: $(addprefix cov-run/,$(COV_RUNS))
-$(B)/coverage/%/built: $(SOURCES) rtl/coverage_waivers.vlt
-	$(call compile,coverage,$(VERILATE) $(COV_FLAGS) --top-module $* -Mdir $(@D) $(COV_FILES))
-$(B)/coverage-xinit/%/built: $(SOURCES) rtl/coverage_waivers.vlt
-	$(call compile,coverage-xinit,$(VERILATE) $(COV_FLAGS) --x-initial unique --x-assign unique \
-	    --top-module $* -Mdir $(@D) $(COV_FILES))
-
-# Runs wait for all coverage builds; each starts from no data file, so none is stale.
-$(addprefix cov-run/,$(COV_RUNS)): cov-run/%: $(COV_BUILT)
-	@mkdir -p $(B)/coverage-data; rm -f $(call COV_DAT,$*)
-	@tests/run_test.sh $(LOGS)/$(*D).$(*F) $(*F) $(B)/$(*D)/$(call tb_of,$(*F))/built \
-	    $(call RUNCOV_$(*D),$(*F),$(call tb_of,$(*F))) +verilator+coverage+file+$(call COV_DAT,$*)
+# ---------------------------------------------------------------- coverage
+# Per block, over the data of its Verilator runs (verilator/ and verilator-xinit/, the runs of
+# make test, on the seeds make test used): tests/coverage_report.sh with the block's file list
+# and cover-point file and the exclusions of rtl/coverage_waivers.vlt. Variant runs are not
+# counted. Verilator 5.052 files each decision arm once, as a line or a branch point: "line"
+# counts procedural blocks, case items and the arms of an if that is followed by an else if or
+# ends such a chain with an explicit else; "branch" counts the then and else arms (implicit
+# else included) of every other if and both arms of every ?:. Continuous assignments without ?:
+# have no points; toggle and expression coverage are not collected.
+coverage: $(addprefix coverage/,$(COV_BLOCKS))
+	$(call not_run,coverage,$(COV_BLOCKS),no file list or no Verilator runs)
+	@$(if $(COV_BLOCKS),echo "coverage: PASS for $(strip $(COV_BLOCKS))")
 
 # Only passing runs give data; a run failing outside KNOWN_FAIL fails the target, after the report.
-coverage: $(addprefix cov-run/,$(COV_RUNS))
+$(addprefix coverage/,$(BLOCKS)): coverage/%: $$(addprefix run/,$$(call cov_runs,$$*))
 	$(call need,verilator_coverage)
-	@bad=; dats=; \
-	for run in $(COV_RUNS); do \
-	  pair=$$(echo $$run | tr / :); test=$${run#*/}; \
+	@echo "coverage of $*:"; bad=; dats=; \
+	for run in $(call cov_runs,$*); do \
+	  pair=$$(echo $$run | tr / :); \
 	  if grep -qx "PASS $$pair" $(LOGS)/$$(echo $$run | tr / .).res 2>/dev/null; then \
 	    dats="$$dats $(B)/coverage-data/$$(echo $$run | tr / .).dat"; continue; fi; \
 	  case " $(KNOWN_FAIL) " in \
-	    *" verilator:$$test "*|*" verilator-xinit:$$test "*) echo "known issue, data left out: $$pair";; \
+	    *" $$pair "*) echo "known issue, data left out: $$pair";; \
 	    *) bad="$$bad $$pair";; esac; \
 	done; \
 	[ -z "$$bad" ] || echo "coverage: FAIL failing runs:$$bad"; \
-	tests/coverage_report.sh $(B)/coverage-report $$dats && [ -z "$$bad" ]
+	tests/coverage_report.sh $(B)/coverage-report/$* $(FLIST_$*) "$(firstword $(COVER_$*))" \
+	    $$dats && [ -z "$$bad" ]
 
-# Each .sby has a prove task (abc pdr, unbounded) and a cover task (smtbmc). A task passes
-# only with sby's PASS status; a failure, an undecided or timed-out task, a missing status
-# or a .sby without tasks fails the target. A bmc task would pass only as bounded, and say so.
-FORMAL_SBY := $(wildcard formal/compressor/*.sby)
-formal:
-	$(call need,sby yosys yosys-abc yices-smt2)
-	@test -n "$(FORMAL_SBY)" || { echo "formal: no .sby files found"; exit 1; }
-	@mkdir -p $(B)/formal $(LOGS)
-	@bad=; for sby in $(FORMAL_SBY); do \
-	  name=$$(basename $$sby .sby); start=$$(date +%s); \
-	  tasks=$$(sby --dumptasks $$sby); \
-	  [ -n "$$tasks" ] || { echo "$$name: no tasks"; bad="$$bad $$name"; continue; }; \
-	  sby -f -j 2 --prefix $(B)/formal/$$name $$sby >$(LOGS)/formal.$$name.log 2>&1; \
-	  for task in $$tasks; do \
-	    dir=$(B)/formal/$${name}_$$task; status=; \
-	    [ -f $$dir/status ] && read -r status rest <$$dir/status; \
-	    mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2>/dev/null); \
-	    depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2>/dev/null); \
-	    case "$$mode:$$status" in \
-	      prove:PASS) what="proved (unbounded)";; \
-	      bmc:PASS)   what="BOUNDED ONLY: no failure within depth $${depth:-20}, not a proof";; \
-	      cover:PASS) what="every cover point reached within depth $${depth:-20}";; \
-	      *)          what="FAILED: $${status:-no status} (see $(LOGS)/formal.$$name.log)"; \
-	                  bad="$$bad $$name:$$task";; \
-	    esac; \
-	    printf '%-34s %s\n' "$$name:$$task" "$$what"; \
-	  done; \
-	  echo "$$name: $$(($$(date +%s) - start)) s"; \
+# ---------------------------------------------------------------- formal
+# Each .sby has a prove task (abc pdr, unbounded) and a cover task (smtbmc); each .sby is one
+# job, recording its verdict. A task passes only with sby's PASS status; a failure, an undecided
+# or timed-out task, a missing status or a .sby without tasks fails the target. A bmc task would
+# pass only as bounded, and say so.
+formal: $(FORMAL_JOBS)
+	$(call not_run,formal,$(patsubst formal/%/,%,$(sort $(dir $(FORMAL_SBY)))),no formal/<block>/*.sby)
+	@test -n "$(FORMAL_JOBS)" || exit 0; bad=; \
+	for job in $(FORMAL_JOBS); do \
+	  res=$(B)/formal/$${job#formal-run/}.res; \
+	  grep -qx PASS $$res 2>/dev/null || bad="$$bad $${job#formal-run/}"; \
 	done; \
 	[ -z "$$bad" ] || { echo "formal: failing:$$bad"; exit 1; }; \
-	echo "formal: every task passed"
+	echo "formal: every task passed ($(words $(FORMAL_JOBS)) harnesses)"
 
+# Stem <block>/<name>; runs from the repository root, as the .sby files expect.
+$(FORMAL_JOBS): formal-run/%:
+	$(call need,sby yosys yosys-abc yices-smt2)
+	@mkdir -p $(B)/formal/$(*D) $(LOGS); res=$(B)/formal/$*.res; rm -f $$res; \
+	sby=formal/$*.sby; name=$(*F); log=$(LOGS)/formal.$(*D).$(*F).log; start=$$(date +%s); bad=; \
+	tasks=$$(sby --dumptasks $$sby); \
+	if [ -z "$$tasks" ]; then echo "$$name: no tasks"; echo "FAIL no tasks" >$$res; exit 0; fi; \
+	sby -f -j 2 --prefix $(B)/formal/$* $$sby >$$log 2>&1; \
+	for task in $$tasks; do \
+	  dir=$(B)/formal/$*_$$task; status=; \
+	  [ -f $$dir/status ] && read -r status rest <$$dir/status; \
+	  mode=$$(awk '$$1 == "mode" {print $$2}' $$dir/config.sby 2>/dev/null); \
+	  depth=$$(awk '$$1 == "depth" {print $$2}' $$dir/config.sby 2>/dev/null); \
+	  case "$$mode:$$status" in \
+	    prove:PASS) what="proved (unbounded)";; \
+	    bmc:PASS)   what="BOUNDED ONLY: no failure within depth $${depth:-20}, not a proof";; \
+	    cover:PASS) what="every cover point reached within depth $${depth:-20}";; \
+	    *)          what="FAILED: $${status:-no status} (see $$log)"; bad="$$bad $$task";; \
+	  esac; \
+	  printf '%-34s %s\n' "$$name:$$task" "$$what"; \
+	done; \
+	echo "$$name: $$(($$(date +%s) - start)) s"; \
+	if [ -z "$$bad" ]; then echo PASS >$$res; else echo "FAIL$$bad" >$$res; fi
+
+# ---------------------------------------------------------------- elab
 # No latch, combinational loop, undriven or multiply driven net, or register initial value.
-ELAB_SCRIPT := read_slang -f $(FLIST); hierarchy -check -top $(TOP); proc; flatten; \
+elab_script = read_slang -f $(FLIST_$(1)); hierarchy -check -top $(TOP_$(1)); proc; flatten; \
     select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr t:$$_DLATCH_* t:$$_SR_*; \
     scc -select; select -assert-none %; select -clear; check -assert; \
-    select -assert-none a:init; opt; tee -q -o $(B)/elab.stat stat
-elab:
+    select -assert-none a:init; opt; tee -q -o $(B)/elab/$(1).stat stat
+elab: $(addprefix elab/,$(ELAB_BLOCKS))
+	$(call not_run,elab,$(ELAB_BLOCKS),no top module)
+$(addprefix elab/,$(BLOCKS)): elab/%:
 	$(call need,yosys)
-	@mkdir -p $(LOGS)
-	yosys -q -l $(LOGS)/elab.log -p '$(ELAB_SCRIPT)'
-	@echo "elab: no latch, loop, undriven or multiply driven net, or initial value in $(TOP)"
-	@grep -E '^ +[0-9]+ +cells$$' $(B)/elab.stat
+	@mkdir -p $(LOGS) $(B)/elab
+	yosys -q -l $(LOGS)/elab.$*.log -p '$(call elab_script,$*)'
+	@echo "elab: no latch, loop, undriven or multiply driven net, or initial value in $(TOP_$*)"
+	@grep -E '^ +[0-9]+ +cells$$' $(B)/elab/$*.stat
 
-# Mutation campaign: the deliberate faults of tests/mutants/mutants.tsv, each applied to a copy of
-# rtl/ under $(B)/mutants and run against its killing test (or proved equivalent with eqy).
-# The named tests finish in seconds, so a shorter wall-clock limit keeps a hung mutant cheap.
-mutants:
+# ---------------------------------------------------------------- mutants
+# Mutation campaign: each row of a block's table (MUTANTS_<block>) is one job, applied to a copy
+# of rtl/ under $(B)/mutants/<block> and run against its killing test (or proved equivalent with
+# eqy); the named tests finish in seconds, so a shorter wall-clock limit keeps a hung mutant
+# cheap. The summary takes the named tests' results on the unchanged RTL from this build's own
+# runs of them (the runs of make test), and fails if one of them does not pass.
+mutant_ids   = $(shell awk -F'\t' '!/^\#/ && NF && $$1 != "id" { print $$1 }' $(1) 2>/dev/null)
+mutant_tests = $(shell awk -F'\t' '!/^\#/ && NF && $$1 != "id" && $$7 !~ /^eqy:/ { print $$7 }' \
+    $(1) 2>/dev/null | sort -u | tr : /)
+$(foreach b,$(MUT_BLOCKS),$(eval MUTANT_IDS_$(b) := $(call mutant_ids,$(MUTANTS_$(b)))) \
+  $(eval MUTANT_BASE_$(b) := $(call mutant_tests,$(MUTANTS_$(b)))))
+MUTANT_JOBS := $(foreach b,$(MUT_BLOCKS),$(addprefix mutant/$(b)/,$(MUTANT_IDS_$(b))))
+.PHONY: $(MUTANT_JOBS)
+mutants: $(MUTANT_JOBS) $(addprefix run/,$(filter $(ALL_RUNS), \
+    $(foreach b,$(MUT_BLOCKS),$(MUTANT_BASE_$(b)))))
+	$(call not_run,mutants,$(MUT_BLOCKS),no mutant table)
+	@status=0; $(foreach b,$(MUT_BLOCKS),B=$(B) tests/mutants/run_mutants.sh $(B)/mutants/$(b) \
+	    $(MUTANTS_$(b)) || status=1;) exit $$status
+$(MUTANT_JOBS): mutant/%:
 	$(call need,iverilog vvp eqy sby yosys yices-smt2)
-	RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh
+	@RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh $(B)/mutants/$(*D) $(MUTANTS_$(*D)) $(*F)
 
-# Release flow, not run by CI; the flow writes relative folders, so it runs inside build/pnr.
-# build/pnr is emptied first: the flow's own dependencies miss a change to an included file
-# (fc_defs.vh) or to config.mk, and a kept folder could pass an older layout.
-# Then the sign-off check, flow/compressor/signoff.tcl, in the flow's environment (its "run"
-# target): setup and hold slack at the slow and fast corners, unrouted nets, router DRC; then
-# make gls on the netlist just synthesized. Every step runs; any failure fails the target.
-# The figures are printed at the end; logs in build/logs/pnr.*.log and build/pnr/logs/.
+# ---------------------------------------------------------------- pnr
+# Release flow, not run by CI, per block with flow/<block>/config.mk, in build/pnr/<block> (the
+# flow writes relative folders). The folder is emptied first: the flow's own dependencies miss
+# a change to an included file or to config.mk, and a kept folder could pass an older layout.
+# The flow runs without this make's flags and command-line variables (make -n does not start
+# it). Then the sign-off check, flow/signoff.tcl, in the flow's environment (its "run" target):
+# setup and hold slack at the slow and fast corners, unrouted nets, router DRC; then make gls on
+# the netlist just synthesized. Every step runs; any failure fails the target. The figures are
+# printed at the end; logs in build/logs/pnr.<block>.*.log and build/pnr/<block>/logs/.
 NUM_CORES ?= 4
-PNR         := $(B)/pnr
-PNR_FLOW     = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/flow/compressor/config.mk \
-    NUM_CORES=$(NUM_CORES)
-PNR_RESULTS := $(PNR)/results/ihp-sg13g2/$(TOP)/base
-PNR_REPORTS := $(PNR)/reports/ihp-sg13g2/$(TOP)/base
+SIGNOFF_TCL := flow/signoff.tcl
+pnr_flow     = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL -u BLOCK make -f $(FLOW_HOME)/Makefile \
+    DESIGN_CONFIG=$(CURDIR)/flow/$(1)/config.mk NUM_CORES=$(NUM_CORES)
+pnr_reports  = $(B)/pnr/$(1)/reports/ihp-sg13g2/$(TOP_$(1))/base
+pnr_results  = $(B)/pnr/$(1)/results/ihp-sg13g2/$(TOP_$(1))/base
 
-pnr:
+pnr: $(addprefix pnr/,$(PNR_BLOCKS))
+	$(call not_run,pnr,$(PNR_BLOCKS),no top module or no flow/<block>/config.mk)
+
+$(addprefix pnr/,$(BLOCKS)): pnr/%:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PDK_ROOT)" || { echo "pnr: PDK_ROOT is not set"; exit 1; }
 	$(call need,openroad yosys iverilog vvp)
-	rm -rf $(PNR) $(GLS)
-	@mkdir -p $(PNR) $(LOGS)
-	cd $(PNR) && $(PNR_FLOW)
-	@echo "pnr: sign-off check, flow/compressor/signoff.tcl (log $(LOGS)/pnr.signoff.log)"
+	rm -rf $(B)/pnr/$* $(B)/gls/$* $(LOGS)/pnr.$*.*
+	@mkdir -p $(B)/pnr/$* $(LOGS)
+	cd $(B)/pnr/$* && $(call pnr_flow,$*)
+	@echo "pnr $*: sign-off check, $(SIGNOFF_TCL) (log $(LOGS)/pnr.$*.signoff.log)"
+	@(cd $(B)/pnr/$* && $(call pnr_flow,$*) run RUN_SCRIPT=$(CURDIR)/$(SIGNOFF_TCL) \
+	    RUN_LOG_NAME_STEM=7_signoff) >$(LOGS)/pnr.$*.signoff.log 2>&1; \
+	echo $$? >$(LOGS)/pnr.$*.signoff.rc
+	@$(MAKE) --no-print-directory gls/$* BLOCK=$*; echo $$? >$(LOGS)/pnr.$*.gls.rc
 	@status=0; \
-	(cd $(PNR) && $(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/flow/compressor/signoff.tcl \
-	    RUN_LOG_NAME_STEM=7_signoff) >$(LOGS)/pnr.signoff.log 2>&1 || status=1; \
-	grep -qx 'SIGNOFF: PASS' $(LOGS)/pnr.signoff.log || status=1; \
-	$(MAKE) --no-print-directory $(addprefix -f ,$(MAKEFILE_LIST)) gls || status=1; \
-	echo "pnr figures (make pnr, IHP SG13G2):"; \
-	cells=$$(sed -n -E 's/^ *([0-9]+) +[0-9.E+-]+ +cells$$/\1/p' $(PNR_REPORTS)/synth_stat.txt); \
+	[ "$$(cat $(LOGS)/pnr.$*.signoff.rc 2>/dev/null)" = 0 ] || status=1; \
+	grep -qx 'SIGNOFF: PASS' $(LOGS)/pnr.$*.signoff.log || status=1; \
+	[ "$$(cat $(LOGS)/pnr.$*.gls.rc 2>/dev/null)" = 0 ] || status=1; \
+	echo "pnr figures of $* (make pnr, IHP SG13G2):"; \
+	cells=$$(sed -n -E 's/^ *([0-9]+) +[0-9.E+-]+ +cells$$/\1/p' $(call pnr_reports,$*)/synth_stat.txt); \
 	if [ "$$(echo "$$cells" | grep -c .)" -eq 1 ]; then echo "  synthesized cells $$cells"; \
-	else echo "  FAIL: no cell count in $(PNR_REPORTS)/synth_stat.txt"; status=1; fi; \
-	grep '^SIGNOFF: ' $(LOGS)/pnr.signoff.log | sed 's/^/  /' || \
-	    echo "  FAIL: the sign-off check printed no figures"; \
-	for test in $(GLS_TESTS); do \
+	else echo "  FAIL: no cell count in $(call pnr_reports,$*)/synth_stat.txt"; status=1; fi; \
+	grep '^SIGNOFF: ' $(LOGS)/pnr.$*.signoff.log | sed 's/^/  /' || \
+	    { echo "  FAIL: the sign-off check printed no figures"; status=1; }; \
+	for test in $(GLS_TESTS_$*); do \
 	  cat $(LOGS)/gls.$$test.res 2>/dev/null || echo "FAIL gls:$$test no result"; \
 	done | sed 's/^/  /'; \
-	if [ $$status -eq 0 ]; then echo "pnr: PASS"; else echo "pnr: FAIL"; exit 1; fi
+	if [ $$status -eq 0 ]; then echo "pnr $*: PASS"; else echo "pnr $*: FAIL"; exit 1; fi
 
+# ---------------------------------------------------------------- gls
 # Gate-level tests of the netlist that make pnr synthesized, in Icarus with the kit's standard-cell
 # models and -gno-specify (zero delay), every flop starting at X. The netlist is the flow's
 # synthesis output, 1_2_yosys.v (this flow writes no 1_synth.v): the one the requirement names,
-# and the logic that placement and routing start from. GLS_NETLIST=<file> runs another, such as
-# the final 6_final.v (with the clock tree, resizing and hold buffers).
-# Tests: top_corners, top_jobs and top_reset of tb_fast_compressor (the scoreboard against the
-# reference model), and gls_reset of tb_gls_reset (every output known after reset from X).
-GLS         := $(B)/gls
-GLS_NETLIST ?= $(PNR_RESULTS)/1_2_yosys.v
+# and the logic that placement and routing start from. GLS_NETLIST=<file> (with BLOCK=<name>)
+# runs another, such as the final 6_final.v (with the clock tree, resizing and hold buffers).
+# Tests: GLS_TESTS_<block>, each built from its testbench's packages and files (no checkers).
+GLS_NETLIST ?=
+ifneq ($(GLS_NETLIST),)
+  ifneq ($(words $(GLS_BLOCKS)),1)
+    $(error GLS_NETLIST=$(GLS_NETLIST) names one netlist: select its block with BLOCK=<name>)
+  endif
+endif
+gls_netlist = $(or $(GLS_NETLIST),$(call pnr_results,$(1))/1_2_yosys.v)
 GLS_CELLS    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
-GLS_TESTS   := top_corners top_jobs top_reset gls_reset
-GLS_RUNS    := $(addprefix run-gls/,$(GLS_TESTS))
-gls_tb       = $(if $(filter gls_reset,$(1)),tb_gls_reset,tb_fast_compressor)
-GLS_FILES_tb_fast_compressor = $(PKG) $(FILES_tb_fast_compressor)
-GLS_FILES_tb_gls_reset       = $(T)/tb_gls_reset.sv
+GLS_RUNS    := $(foreach b,$(BLOCKS),$(addprefix run-gls/,$(GLS_TESTS_$(b))))
 # Icarus reads the cells' specify blocks before -gno-specify drops them, and prints this line for
 # each of their ifnone edge paths; any other line of the compile output fails the build.
 GLS_CELL_NOTE = ^$(GLS_CELLS)/sg13g2_stdcell\.v:[0-9]+: sorry: ifnone with an edge-sensitive path is not supported\.$$
 
-.PHONY: gls gls-netlist $(GLS_RUNS)
+.PHONY: $(GLS_RUNS)
 gls-netlist: ;
-# The flattened netlist has lost the parameter ADDR_W that the testbenches set. The copy in
-# build/gls declares it again, at the width of the netlist's own rd_addr port; no logic changes.
-# A testbench that sets another width meets a port width mismatch, which Icarus reports and the
-# build check refuses. The copy is made again on every call (from whichever GLS_NETLIST is
+# The flattened netlist has lost its parameters; the copy in build/gls/<block> declares each of
+# GLS_PARAMS_<block> (parameter:port) again, at the width of that port of the netlist; no logic
+# changes. A testbench that sets another width meets a port width mismatch, which Icarus reports
+# and the build check refuses. The copy is made again on every call (from whichever netlist is
 # named) and replaced only when it differs, so the builds follow the netlist's content.
-$(GLS)/netlist.v: gls-netlist
-	@[ -f $(GLS_NETLIST) ] || { echo "gls: $(GLS_NETLIST) not found; run make pnr first"; exit 1; }
-	@mkdir -p $(@D); rm -f $@.tmp
-	@msb=$$(sed -n -E 's/^ *output +\[([0-9]+):0\] +rd_addr;$$/\1/p' $(GLS_NETLIST)); \
-	[ "$$(echo "$$msb" | grep -c .)" -eq 1 ] || \
-	    { echo "gls: no rd_addr port in $(GLS_NETLIST)"; exit 1; }; \
-	sed -E '/^module $(TOP) *\(/,/\);$$/ s/\);$$/);\n  parameter integer ADDR_W = '$$((msb + 1))';/' \
-	    $(GLS_NETLIST) >$@.tmp; \
-	[ "$$(grep -c '^  parameter integer ADDR_W = ' $@.tmp)" -eq 1 ] || \
-	    { echo "gls: could not declare ADDR_W in $(GLS_NETLIST)"; rm -f $@.tmp; exit 1; }; \
+$(B)/gls/%/netlist.v: gls-netlist
+	@netlist=$(call gls_netlist,$*); \
+	[ -f $$netlist ] || { echo "gls: $$netlist not found; run make pnr first"; exit 1; }; \
+	mkdir -p $(@D); cp $$netlist $@.tmp; what=; \
+	for pair in $(GLS_PARAMS_$*); do \
+	  param=$${pair%%:*}; port=$${pair#*:}; \
+	  msb=$$(sed -n -E "s/^ *(input|output) +\[([0-9]+):0\] +$$port;\$$/\2/p" $$netlist); \
+	  [ "$$(echo "$$msb" | grep -c .)" -eq 1 ] || \
+	      { echo "gls: no port $$port in $$netlist"; rm -f $@.tmp; exit 1; }; \
+	  awk -v top='$(TOP_$*)' -v decl="  parameter integer $$param = $$((msb + 1));" \
+	      'at == 0 && $$0 ~ ("^module " top " *[(]") { at = 1 } at == 1 && /[)];$$/ { print; print decl; at = 2; next } { print }' \
+	      $@.tmp >$@.tmp2 && mv $@.tmp2 $@.tmp; \
+	  [ "$$(grep -c "^  parameter integer $$param = " $@.tmp)" -eq 1 ] || \
+	      { echo "gls: could not declare $$param in $$netlist"; rm -f $@.tmp; exit 1; }; \
+	  what="$$what, $$param = $$((msb + 1))"; \
+	done; \
 	if cmp -s $@.tmp $@; then rm -f $@.tmp; else mv $@.tmp $@; fi; \
-	echo "gls: $(GLS_NETLIST) with ADDR_W = $$((msb + 1))"
+	echo "gls: $$netlist$$what"
 
-$(GLS)/%/built: $(GLS)/netlist.v $(SOURCES)
-	@mkdir -p $(@D) $(LOGS); rm -f $@; echo "build gls $*"; log=$(LOGS)/build.gls.$*.log; \
+# Stem <block>/<tb>.
+$(B)/gls/%/built: $(B)/gls/$$(*D)/netlist.v $(SOURCES)
+	@mkdir -p $(@D) $(LOGS); rm -f $@; echo "build gls $(*F)"; log=$(LOGS)/build.gls.$(*F).log; \
 	if [ ! -f $(GLS_CELLS)/sg13g2_stdcell.v ] || [ ! -f $(GLS_CELLS)/sg13g2_udp.v ]; then \
-	  echo "BUILD FAILED gls $*: no cell models in $(GLS_CELLS)"; \
-	elif iverilog -g2012 -gno-specify $(INCS) -s $* -o $(@D)/$*.vvp \
-	    $(GLS_CELLS)/sg13g2_udp.v $(GLS_CELLS)/sg13g2_stdcell.v $(GLS)/netlist.v \
-	    $(GLS_FILES_$*) >$$log 2>&1 && ! grep -v -E '$(GLS_CELL_NOTE)' $$log | grep -q .; then \
+	  echo "BUILD FAILED gls $(*F): no cell models in $(GLS_CELLS)"; \
+	elif iverilog -g2012 -gno-specify $(INCS_$(*F)) -s $(*F) -o $(@D)/$(*F).vvp \
+	    $(GLS_CELLS)/sg13g2_udp.v $(GLS_CELLS)/sg13g2_stdcell.v $(B)/gls/$(*D)/netlist.v \
+	    $(PKG_$(*F)) $(FILES_$(*F)) >$$log 2>&1 && ! grep -v -E '$(GLS_CELL_NOTE)' $$log | grep -q .; then \
 	  touch $@; \
-	else echo "BUILD FAILED gls $*: see $$log"; fi
+	else echo "BUILD FAILED gls $(*F): see $$log"; fi
 
-$(GLS_RUNS): run-gls/%: $(GLS)/$$(call gls_tb,$$*)/built
+gls_dir = $(B)/gls/$(BLOCK_OF_$(TB_OF_$(1)))/$(TB_OF_$(1))
+$(GLS_RUNS): run-gls/%: $$(call gls_dir,$$*)/built
 	@tests/run_test.sh $(LOGS)/gls.$* $* $< \
-	    vvp -n $(GLS)/$(call gls_tb,$*)/$(call gls_tb,$*).vvp +test=$* $(SEEDARG)
+	    vvp -n $(call gls_dir,$*)/$(TB_OF_$*).vvp +test=$* $(SEEDARG)
+
+gls: $(addprefix gls/,$(GLS_BLOCKS))
+	$(call not_run,gls,$(GLS_BLOCKS),no GLS_TESTS_ registered)
 
 # The closing line counts the runs; only failures outside KNOWN_FAIL (as gls:<test>) fail it.
-gls: $(GLS_RUNS)
+$(addprefix gls/,$(BLOCKS)): gls/%: $$(addprefix run-gls/,$$(GLS_TESTS_$$*))
 	@pass=0; fail=0; known=; bad=; \
-	for test in $(GLS_TESTS); do \
+	for test in $(GLS_TESTS_$*); do \
 	  if grep -qx "PASS gls:$$test" $(LOGS)/gls.$$test.res 2>/dev/null; then \
 	    pass=$$((pass + 1)); continue; fi; \
 	  fail=$$((fail + 1)); \
@@ -348,7 +432,7 @@ gls: $(GLS_RUNS)
 	done; \
 	[ -z "$$bad" ] || echo "gls failing:$$bad"; \
 	[ -z "$$known" ] || echo "gls known issues failing:$$known"; \
-	echo "gls: $$pass passed, $$fail failed, netlist $(GLS_NETLIST)"; [ -z "$$bad" ]
+	echo "gls $*: $$pass passed, $$fail failed, netlist $(call gls_netlist,$*)"; [ -z "$$bad" ]
 
 clean:
 	rm -rf $(B)

@@ -1,14 +1,12 @@
 #!/usr/bin/env bash
-# coverage_report.sh OUT_DIR DAT...: merges Verilator coverage data, prints line and branch
-# coverage of each RTL file of the file list and in total, and the count of each cover property
-# of fc_cover.sv. Fails unless both totals reach 90%, every cover property was hit, and every
-# exclusion in the waiver file has its reason.
+# coverage_report.sh OUT_DIR FLIST COVER_SV DAT...: merges Verilator coverage data, prints line and
+# branch coverage of each RTL file of the file list FLIST and in total, and the count of each cover
+# property of COVER_SV. Fails unless both totals reach 90%, every cover property was hit, and every
+# exclusion in the waiver file has its reason. An empty COVER_SV (none registered) is reported.
 set -u -o pipefail
-out=$1
-shift
+out=$1 flist=$2 cover_sv=$3
+shift 3
 limit=90
-flist=rtl/compressor/compressor.f
-cover_sv=tests/compressor/fc_cover.sv
 waivers=rtl/coverage_waivers.vlt
 status=0
 fail() {
@@ -17,7 +15,7 @@ fail() {
 }
 command -v verilator_coverage >/dev/null || { echo "coverage: FAIL missing tool verilator_coverage"; exit 1; }
 [ $# -gt 0 ] || { echo "coverage: FAIL no coverage data given"; exit 1; }
-for dat in "$@" "$flist" "$cover_sv" "$waivers"; do
+for dat in "$@" "$flist" ${cover_sv:+"$cover_sv"} "$waivers"; do
   [ -s "$dat" ] || { echo "coverage: FAIL missing or empty $dat"; exit 1; }
 done
 mkdir -p "$out"
@@ -76,7 +74,12 @@ grep -a -v '^#' "$out/rtl.dat" | tr '\001\002' '|=' | sed -E "s/^C '(.*)' ([0-9]
   awk -F'|' '{ delete field; for (i = 2; i <= NF; i++) { split($i, kv, "="); field[kv[1]] = kv[2] } }
     field["count"] == "0" { print "unhit: " field["f"] ":" field["l"] " " field["t"] " " field["o"] }'
 
-# Cover properties: each label of fc_cover.sv must be in the data and hit.
+# Cover properties: each label of the cover-point file must be in the data and hit.
+if [ -z "$cover_sv" ]; then
+  echo "cover properties: NOT CHECKED, no cover-point file registered for $flist"
+  [ "$status" -eq 0 ] && echo "coverage: PASS (lines and branches only)"
+  exit "$status"
+fi
 labels=$(grep -oE '^[[:space:]]*cp_[a-z0-9_]+[[:space:]]*:' "$cover_sv" | tr -d ' :')
 [ -n "$labels" ] || fail "no cover property labels found in $cover_sv"
 hit=0 total=0

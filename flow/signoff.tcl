@@ -1,4 +1,4 @@
-# signoff.tcl: sign-off check of the routed fast_compressor, run by make pnr after the flow.
+# signoff.tcl: sign-off check of a routed block, run by make pnr after the flow (any block).
 #
 # Run with openroad in the flow's environment (make pnr does it through the flow's own "run"
 # target), or standalone with these variables set:

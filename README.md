@@ -27,68 +27,89 @@ the specification, `doc/compressor.rst`.
 ## Build and test
 
 Run from the repository root; everything is built under `build/` (logs in `build/logs/`).
+Each block registers its file list, testbenches and tests in `tests/<block>/tests.mk` (the
+format is described at the top of `tests/compressor/tests.mk`); `common` and `system` register
+tests only. Each target runs every registered block that has the files for it and names the
+blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an unknown name fails.
 
-    make lint elab formal mutants coverage test    # what CI runs (.ci/run), test last
-    make perf              # clocks per word and per job, Verilator
+    make -k -j$(nproc) --output-sync=target VL_JOBS=2 ci    # what CI runs (.ci/run)
+    make lint elab test    # also each of coverage, formal, mutants, perf; BLOCK=<name> for one
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-- `make lint`: Verilator `--lint-only -Wall` on the RTL of `rtl/compressor/compressor.f` with
-  the waivers of `rtl/lint_waivers.vlt` (each with its reason); slang with `-Wextra -Werror`
-  on the same file list; both on `fc_defs.vh` alone too; Verible's format check
+- `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
+  make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
+  closing line is the last line. With `-k`, a failure anywhere still lets every run finish and
+  fails the exit status. No run is made twice: `coverage` and `mutants` read the results of
+  the test runs.
+- `make lint`: for each block with a top module, Verilator `--lint-only -Wall` on its file list
+  (`FLIST_<block>`, compressor: `rtl/compressor/compressor.f`) with the waivers of
+  `rtl/lint_waivers.vlt` (each with its reason), and slang with `-Wextra -Werror`; both on each
+  localparam include file alone too (compressor: `fc_defs.vh`); then Verible's format check
   (`.verible-format`) on every `.v`, `.vh`, `.sv` and `.svh` file under `rtl/`, `tests/` and
-  `formal/`. A missing tool fails the target.
-- `make test`: builds each testbench in Verilator (with `--assert` and the bound checkers)
-  and in Icarus (the bound checkers and bind files are compiled in Verilator builds only),
-  plus a Verilator build of `tb_fast_compressor` from random initial state
-  (`--x-initial unique --x-assign unique`, run with `+verilator+rand+reset+2`). Every
-  (simulator, test) pair runs on its test's fixed default seed under a 600 s time limit. A
-  run passes only if it exits 0, prints `RESULT: PASS <test>` and prints no failure or error
-  line; a build error, a crash, a time-out or a missing result line is a failure. Before
-  the closing line it prints the `CLOCKS` and `PERF` figures of the Verilator runs of
-  `engine_exhaustive` and `top_perf`. The last line is `N passed, N failed`; the target fails if any run outside `KNOWN_FAIL` fails.
-  `make test SEED=<n>` passes `+seed=<n>` to every run; `XSEED=<n>` sets the Verilator seed
-  of the random-initial-state run.
-- `make perf`: runs `engine_exhaustive` and `top_perf` in Verilator and prints their
-  `CLOCKS` and `PERF` lines.
-- `make elab`: Yosys reads the file list with `read_slang`, flattens `fast_compressor` and
-  fails on any latch, combinational loop, undriven or multiply driven net, or register
-  initial value; it prints the cell count after `opt`.
-- `make formal`: every `formal/compressor/*.sby`; each harness has a prove task (abc pdr,
-  unbounded) and a cover task that shows its properties are not vacuous. An undecided or
-  timed-out task fails the target. The same properties run as concurrent SVA in the bound
-  checkers.
-- `make mutants`: the 30 deliberate one-line RTL faults of `tests/mutants/mutants.tsv` (lines
-  drawn once with `shuf`, the command in the table's header), each applied to a copy of
-  `rtl/` under `build/` and run against the test the table names; a fault proved equivalent
-  names its `eqy` configuration instead. Fails on any survivor that is not proved or waived.
-- `make coverage`: Verilator builds with `--coverage-line --coverage-user`, every test on its
-  default seed, then `tests/coverage_report.sh`: line and branch coverage of `rtl/` must each
-  reach 90%, and every cover point of `tests/compressor/fc_cover.sv` (one per cover point of
-  the specification's test plan) must be hit. Exclusions would go in
-  `rtl/coverage_waivers.vlt`, each with its reason; there are none.
-- `make pnr` (release, not per landing): empties `build/pnr`, runs the OpenROAD flow
-  (`$FLOW_HOME`) with `flow/compressor/config.mk` for IHP SG13G2 at 50 MHz, then
-  `flow/compressor/signoff.tcl` (fails on negative setup or hold slack at the slow or fast
-  corner, an unrouted net, a router DRC violation, an unconstrained endpoint, or a missing or
-  unparsed report), then `make gls`, and prints the figures. `NUM_CORES` defaults to 4.
-- `make gls`: the synthesized netlist (`1_2_yosys.v`, or `GLS_NETLIST=<file>`) in Icarus
-  with the kit's cell models, zero delay, flops from X: `top_corners`, `top_jobs`,
-  `top_reset` and `gls_reset`.
+  `formal/` (with `BLOCK`, under that block's folders). A missing tool fails the target.
+- `make test`: builds each testbench in Verilator (with `--assert`, the bound checkers, the
+  block's cover points and line and branch coverage) and in Icarus (the bound checkers, cover
+  points and bind files are compiled in Verilator builds only), plus a Verilator build from
+  random initial state (`--x-initial unique --x-assign unique`, run with
+  `+verilator+rand+reset+2`) and the Verilator builds with parameter overrides that a block
+  names (compressor: `narrow`, `ADDR_W` = 4). A run is `<sim>/<test>`: `icarus/`,
+  `verilator/`, `verilator-xinit/` or `verilator-<variant>/`. Every run uses its test's fixed
+  default seed under a 600 s time limit. A run passes only if it exits 0, prints
+  `RESULT: PASS <test>` and prints no failure or error line; a build error, a crash, a
+  time-out or a missing result line is a failure. Before the closing line it prints the
+  `CLOCKS` and `PERF` figures of each block's figure runs (compressor: the Verilator runs of
+  `engine_exhaustive` and `top_perf`). The last line is `N passed, N failed`, over every run
+  of the selected blocks; the target fails if any run outside `KNOWN_FAIL` (the Makefile's one
+  list of `sim:test` pairs) fails. `make test SEED=<n>` passes `+seed=<n>` to every run;
+  `XSEED=<n>` sets the Verilator seed of the random-initial-state runs.
+- `make perf`: runs each block's figure runs and prints their `CLOCKS` and `PERF` lines.
+- `make elab`: for each block with a top module, Yosys reads the file list with `read_slang`,
+  flattens the top and fails on any latch, combinational loop, undriven or multiply driven
+  net, or register initial value; it prints the cell count after `opt`.
+- `make formal`: every `formal/<block>/*.sby`, one job each; each harness has a prove task
+  (abc pdr, unbounded) and a cover task that shows its properties are not vacuous. An
+  undecided or timed-out task fails the target. The same properties run as concurrent SVA in
+  the bound checkers.
+- `make mutants`: each block's table of deliberate one-line RTL faults (compressor: the 30 of
+  `tests/mutants/mutants.tsv`, lines drawn once with `shuf`, the command in the table's header),
+  one job each: applied to a copy of `rtl/` under `build/mutants/<block>/` and run against the
+  test the table names; a fault proved equivalent names its `eqy` configuration instead. The
+  named tests' results on the unchanged RTL are this build's own Icarus runs of them (those of
+  `make test`), and each must pass. Fails on any survivor that is not proved or waived, or a
+  table that is not 30 faults, half in control logic, with at most two waived.
+- `make coverage`: per block, over the coverage data that the block's `verilator/` and
+  `verilator-xinit/` runs wrote (the runs of `make test`; variant runs are not counted), then
+  `tests/coverage_report.sh` with the block's file list and cover-point file: line and branch
+  coverage of its RTL must each reach 90%, and every cover point (compressor:
+  `tests/compressor/fc_cover.sv`, one per cover point of the specification's test plan) must
+  be hit. Exclusions would go in `rtl/coverage_waivers.vlt`, each with its reason; there are
+  none.
+- `make pnr` (release, not per landing): for each block with `flow/<block>/config.mk`
+  (compressor: IHP SG13G2 at 50 MHz), empties `build/pnr/<block>`, runs the OpenROAD flow
+  (`$FLOW_HOME`), then the shared sign-off check `flow/signoff.tcl` (fails on negative setup
+  or hold slack at the slow or fast corner, an unrouted net, a router DRC violation, an
+  unconstrained endpoint, or a missing or unparsed report), then the block's gate-level tests,
+  and prints the figures. `NUM_CORES` defaults to 4.
+- `make gls`: the synthesized netlist (`1_2_yosys.v`, or `GLS_NETLIST=<file>` with
+  `BLOCK=<name>`) in Icarus with the kit's cell models, zero delay, flops from X; compressor:
+  `top_corners`, `top_jobs`, `top_reset` and `gls_reset`.
 
-| simulator | testbench | tests |
-| --- | --- | --- |
-| Verilator, Icarus | `tb_fc_state_counter` | `counter_sequences` |
-| Verilator, Icarus | `tb_fc_engine` | `engine_exhaustive`, `engine_backpressure`, `engine_reset` |
-| Verilator, Icarus | `tb_fc_fetch` | `fetch_cycles` |
-| Verilator, Icarus | `tb_fc_store` | `store_cycles` |
-| Verilator, Icarus | `tb_gls_reset` | `gls_reset` |
-| Verilator, Icarus | `tb_fast_compressor` | `top_exhaustive`, `top_corners`, `top_jobs`, `top_random`, `top_reset`, `top_perf` |
-| Verilator, random initial state | `tb_fast_compressor` | `top_xinit` |
-| Verilator, `ADDR_W` = 4 | `tb_fast_compressor` | `top_jobs`, `top_random`, `top_reset` |
+| block | simulator | testbench | tests |
+| --- | --- | --- | --- |
+| compressor | Verilator, Icarus | `tb_fc_state_counter` | `counter_sequences` |
+| compressor | Verilator, Icarus | `tb_fc_engine` | `engine_exhaustive`, `engine_backpressure`, `engine_reset` |
+| compressor | Verilator, Icarus | `tb_fc_fetch` | `fetch_cycles` |
+| compressor | Verilator, Icarus | `tb_fc_store` | `store_cycles` |
+| compressor | Verilator, Icarus | `tb_gls_reset` | `gls_reset` |
+| compressor | Verilator, Icarus | `tb_fast_compressor` | `top_exhaustive`, `top_corners`, `top_jobs`, `top_random`, `top_reset`, `top_perf` |
+| compressor | Verilator, random initial state | `tb_fast_compressor` | `top_xinit` |
+| compressor | Verilator, `ADDR_W` = 4 | `tb_fast_compressor` | `top_jobs`, `top_random`, `top_reset` |
+<!-- Each companion block adds its rows here, and its own section (ports in brief, tests,
+     figures) after this one. -->
 
 A test is chosen with `+test=<name>` and its seed with `+seed=<n>`; it ends with one line
-`RESULT: PASS <test>` or `RESULT: FAIL <test> <reason>`. What each test does is in the
+`RESULT: PASS <test>` or `RESULT: FAIL <test> <reason>`. What each test does is in its block's
 specification, section "Test plan".
 
 ## Layout
@@ -99,11 +120,13 @@ specification, section "Test plan".
     rtl/coverage_waivers.vlt  coverage exclusions, each with its reason (none)
     tests/compressor/      testbenches, reference model package, memory and sink models,
                            bound checkers, cover points and their bind files
+    tests/compressor/tests.mk  the compressor's files and tests for the Makefile (and the format)
     tests/mutants/         the mutant table, its runner and two eqy configurations
     tests/run_test.sh      runs one simulation under a time limit and records its verdict
     tests/coverage_report.sh  merges coverage data and checks it
     formal/compressor/     SymbiYosys harnesses and their .sby files
     flow/compressor/       OpenROAD flow settings and timing constraints
+    flow/signoff.tcl       the sign-off check of make pnr, for every block
     doc/compressor.rst     the specification
     Makefile, .ci/run      build targets; CI entry point
 
@@ -190,7 +213,7 @@ is listed there now.
 | slang | 11.0.0 | `lint` |
 | Yosys (with `read_slang`) | 0.69 | `elab` |
 | Verible (`verible-verilog-format`) | build of 2026-06-09 | `lint` |
-| GNU make, g++, coreutils `timeout` | make 4.4.1, g++ 12.4 | all targets |
+| GNU make, g++, coreutils `timeout` | make 4.4.1 (`ci` needs 4.4 or later), g++ 12.4 | all targets |
 | OpenROAD flow scripts, IHP SG13G2 kit | as installed in `$FLOW_HOME`, `$PDK_ROOT` | `pnr` |
 
 The EDA tools are expected on `PATH` at these versions; `.ci/run` checks for each and
