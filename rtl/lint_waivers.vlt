@@ -4,6 +4,3 @@
 // Each unit uses a subset of the shared constants of the localparam include file.
 // In version 5.052, -file names the included file only when -match is given too.
 lint_off -rule UNUSEDPARAM -file "*fc_defs.vh" -match "*"
-
-// The expander's units also use a subset of their localparam include file.
-lint_off -rule UNUSEDPARAM -file "*fx_defs.vh" -match "*"

@@ -6,6 +6,7 @@ BLOCKS += expander
 TOP_expander   := fast_expander
 FLIST_expander := rtl/expander/expander.f
 DEFS_expander  := rtl/expander/fx_defs.vh
+WAIVERS_expander := rtl/expander/fx_lint_waivers.vlt
 TBS_expander   := tb_fast_expander tb_fx_gls_reset
 
 # The compressor's reference model, read only, for the round trip; then the table model.
