@@ -502,9 +502,10 @@ Conventions
 * Stage suffixes: ``_q`` flop output, ``_d`` its next value, ``_n`` active
   low.
 * File header: one to five comment lines, file name and purpose first.
-* Reset: one asynchronous active-low reset; control and output flops reset,
-  data flops (word, shift and sync registers, frame settings) not: nothing
-  reads them before a commit or a load writes them.
+* Reset: one asynchronous active-low reset; control and output flops reset
+  (and the serializer's copy of the frame's period and line code), data flops
+  (word, shift and sync registers, the sequencer's committed settings) not:
+  nothing reads them before a commit or a load writes them.
 * Constants come from ``ff_defs.vh``, included inside each module body.
 * Checkers are SystemVerilog modules in ``tests/formatter/`` attached with
   ``bind``; only Verilator builds compile them.
