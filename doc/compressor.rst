@@ -618,7 +618,8 @@ grant                                          after the grant, jobs of worst-ca
                                                each mode: done within 20 x N clocks of the
                                                acceptance edge, first byte posted within 20;
                                                ``make perf`` (also run by ``make test``:
-                                               ``top_perf``) prints the figures per mode
+                                               ``top_perf``) prints the figures per mode,
+                                               and again with read latency 0
 The block runs on IHP SG13G2 at a single       ``make pnr`` (release flow, not per-landing):
 50 MHz clock                                   20 ns clock, 6 ns (30%) input and output delay
                                                on every port; fails on negative setup or hold
@@ -697,10 +698,10 @@ test                     what it does
 ``store_cycles``         store alone, cycle by cycle: take only into an empty or granted register
                          (back-to-back bytes on consecutive grants), payload held to its grant,
                          ``st_done*`` exactly with a posted write, reset mid-hold
-``fetch_cycles``         fetch alone, cycle by cycle: request only with nothing outstanding and
-                         the buffer empty, held to its grant, bypass in the arrival cycle, buffer
-                         under backpressure, an answer in the grant cycle (latency 0) taken,
-                         a stray ``rd_valid`` ignored
+``fetch_cycles``         fetch alone, cycle by cycle: request only with nothing requested or
+                         outstanding and the buffer empty, held to its grant, bypass in the
+                         arrival cycle, buffer under backpressure, an answer in the grant cycle
+                         (latency 0) taken, a stray ``rd_valid`` ignored
 ``gls_reset``            every input known from time 0, reset held, released: every output 0 in
                          reset and known after it (Icarus from X; also on the netlist)
 ``top_exhaustive``       all words of each mode through the top level, random grant delays
