@@ -42,10 +42,13 @@ $(foreach b,$(BLOCKS),$(foreach tb,$(TBS_$(b)), \
     $(if $(TB_OF_$(t)),$(error test $(t) is registered twice)) \
     $(eval TB_OF_$(t) := $(tb)))))
 
-# A file list's words: +incdir+ lines and sources, comments dropped; a missing list stays "-f
+# A file list's words: +incdir+ lines and sources, comments dropped; a line "-f <list>" names
+# another block's list, whose words come in its place (recursively). A missing list stays "-f
 # <list>", so that its builds fail. Files named twice (shared rtl/common files) are kept once.
 uniq       = $(if $(1),$(firstword $(1)) $(call uniq,$(filter-out $(firstword $(1)),$(1))))
-flist_words = $(if $(wildcard $(1)),$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(1)),-f $(1))
+flist_words = $(if $(wildcard $(1)),$(foreach w,$(shell sed -e 's://.*$$::' -e 's:\#.*$$::' \
+    -e 's:^[[:space:]]*-f[[:space:]][[:space:]]*:-f\::' $(1)),$(if $(filter -f:%,$(w)), \
+    $(call flist_words,$(patsubst -f:%,%,$(w))),$(w))),-f $(1))
 rtl_args   = $(patsubst +incdir+%,-I%,$(call uniq,$(foreach f,$(1), \
     $(if $(filter %.f,$(f)),$(call flist_words,$(f)),$(f)))))
 $(foreach tb,$(ALL_TBS), \
@@ -81,7 +84,9 @@ not_run = @$(if $(strip $(2)),$(if $(filter-out $(2),$(SEL)),echo "$(1): not run
     $(filter-out $(2),$(SEL)) ($(3))",:),echo "$(1): nothing to run for $(SEL) ($(3))")
 
 # ---------------------------------------------------------------- common rules
-SOURCES := $(shell find rtl/ tests/ -type f ! -path 'tests/mutants/*' ! -name '*.sh' 2>/dev/null)
+# Mutant tables and eqy configurations (tests/mutants/, tests/<block>/mutants/) build nothing.
+SOURCES := $(shell find rtl/ tests/ -type f ! -path 'tests/mutants/*' ! -path 'tests/*/mutants/*' \
+    ! -name '*.sh' 2>/dev/null)
 FMT_DIRS := $(strip $(if $(BLOCK),$(wildcard rtl/$(BLOCK)/ tests/$(BLOCK)/ formal/$(BLOCK)/), \
     rtl/ tests/ formal/))
 FMT     := $(sort $(shell find $(FMT_DIRS) -type f \
@@ -130,12 +135,23 @@ lint-format:
 	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
 
 # The shared waivers, then the block's own (WAIVERS_<block>), each waiver with its reason.
+# LINT_PARAMS_<block> (name:-GP=V[,-GP=V...] sets) lints the top again at each parameter set with
+# both tools; Verilator refuses a parameter the top does not have (slang would ignore it).
 lint_vlt = rtl/lint_waivers.vlt $(WAIVERS_$(1))
 $(addprefix lint/,$(BLOCKS)): lint/%:
 	$(call need,verilator slang)
 	verilator --lint-only -Wall -Irtl/$* -Irtl/common $(call lint_vlt,$*) -f $(FLIST_$*) \
 	    --top-module $(TOP_$*)
 	slang -q -Wextra -Werror -f $(FLIST_$*) --top $(TOP_$*)
+	@for set in $(LINT_PARAMS_$*); do \
+	  params=$$(echo "$${set#*:}" | tr , ' '); \
+	  echo "$* at $${set%%:*} ($$params):"; \
+	  echo "verilator --lint-only -Wall ... --top-module $(TOP_$*) $$params"; \
+	  verilator --lint-only -Wall -Irtl/$* -Irtl/common $(call lint_vlt,$*) -f $(FLIST_$*) \
+	      --top-module $(TOP_$*) $$params || exit 1; \
+	  echo "slang -q -Wextra -Werror ... --top $(TOP_$*) $$params"; \
+	  slang -q -Wextra -Werror -f $(FLIST_$*) --top $(TOP_$*) $$params || exit 1; \
+	done
 	@for defs in $(DEFS_$*); do \
 	  echo "$$defs on its own, outside any module:"; \
 	  echo "verilator --lint-only -Wall $(call lint_vlt,$*) $$defs"; \
@@ -207,12 +223,13 @@ perf: $(addprefix run/,$(PERF_RUNS))
 # ---------------------------------------------------------------- coverage
 # Per block, over the data of its Verilator runs (verilator/ and verilator-xinit/, the runs of
 # make test, on the seeds make test used): tests/coverage_report.sh with the block's file list
-# and cover-point file and the exclusions of rtl/coverage_waivers.vlt. Variant runs are not
-# counted. Verilator 5.052 files each decision arm once, as a line or a branch point: "line"
-# counts procedural blocks, case items and the arms of an if that is followed by an else if or
-# ends such a chain with an explicit else; "branch" counts the then and else arms (implicit
-# else included) of every other if and both arms of every ?:. Continuous assignments without ?:
-# have no points; toggle and expression coverage are not collected.
+# (flattened into $(B)/coverage-report/<block>/flist.f, nested lists in place), its cover-point
+# file and the exclusions of rtl/coverage_waivers.vlt. Variant runs are not counted. Verilator
+# 5.052 files each decision arm once, as a line or a branch point: "line" counts procedural
+# blocks, case items and the arms of an if that is followed by an else if or ends such a chain
+# with an explicit else; "branch" counts the then and else arms (implicit else included) of every
+# other if and both arms of every ?:. Continuous assignments without ?: have no points; toggle
+# and expression coverage are not collected.
 coverage: $(addprefix coverage/,$(COV_BLOCKS))
 	$(call not_run,coverage,$(COV_BLOCKS),no file list or no Verilator runs)
 	@$(if $(COV_BLOCKS),echo "coverage: PASS for $(strip $(COV_BLOCKS))")
@@ -230,8 +247,10 @@ $(addprefix coverage/,$(BLOCKS)): coverage/%: $$(addprefix run/,$$(call cov_runs
 	    *) bad="$$bad $$pair";; esac; \
 	done; \
 	[ -z "$$bad" ] || echo "coverage: FAIL failing runs:$$bad"; \
-	tests/coverage_report.sh $(B)/coverage-report/$* $(FLIST_$*) "$(firstword $(COVER_$*))" \
-	    $$dats && [ -z "$$bad" ]
+	mkdir -p $(B)/coverage-report/$*; \
+	printf '%s\n' $(call rtl_args,$(FLIST_$*)) >$(B)/coverage-report/$*/flist.f; \
+	tests/coverage_report.sh $(B)/coverage-report/$* $(B)/coverage-report/$*/flist.f \
+	    "$(firstword $(COVER_$*))" $$dats && [ -z "$$bad" ]
 
 # ---------------------------------------------------------------- formal
 # Each .sby has a prove task (abc pdr, unbounded) and a cover task (smtbmc); each .sby is one
@@ -292,22 +311,45 @@ $(addprefix elab/,$(BLOCKS)): elab/%:
 # of rtl/ under $(B)/mutants/<block> and run against its killing test (or proved equivalent with
 # eqy); the named tests finish in seconds, so a shorter wall-clock limit keeps a hung mutant
 # cheap. The summary takes the named tests' results on the unchanged RTL from this build's own
-# runs of them (the runs of make test), and fails if one of them does not pass.
+# runs of them (the runs of make test), and fails if one of them does not pass. Each table's eqy
+# configurations sit in the table's own folder. MUTANTS_HANDMADE_<block>: a table of faults made
+# by hand beside the drawn one (same columns), run the same way in build/mutants/<block>-handmade
+# but outside the 30-row count; each row must be killed or proved equivalent, none waived.
 mutant_ids   = $(shell awk -F'\t' '!/^\#/ && NF && $$1 != "id" { print $$1 }' $(1) 2>/dev/null)
 mutant_tests = $(shell awk -F'\t' '!/^\#/ && NF && $$1 != "id" && $$7 !~ /^eqy:/ { print $$7 }' \
     $(1) 2>/dev/null | sort -u | tr : /)
 $(foreach b,$(MUT_BLOCKS),$(eval MUTANT_IDS_$(b) := $(call mutant_ids,$(MUTANTS_$(b)))) \
   $(eval MUTANT_BASE_$(b) := $(call mutant_tests,$(MUTANTS_$(b)))))
 MUTANT_JOBS := $(foreach b,$(MUT_BLOCKS),$(addprefix mutant/$(b)/,$(MUTANT_IDS_$(b))))
-.PHONY: $(MUTANT_JOBS)
-mutants: $(MUTANT_JOBS) $(addprefix run/,$(filter $(ALL_RUNS), \
-    $(foreach b,$(MUT_BLOCKS),$(MUTANT_BASE_$(b)))))
-	$(call not_run,mutants,$(MUT_BLOCKS),no mutant table)
+HM_BLOCKS   := $(foreach b,$(SEL),$(if $(MUTANTS_HANDMADE_$(b)),$(b)))
+$(foreach b,$(HM_BLOCKS),$(eval HM_IDS_$(b) := $(call mutant_ids,$(MUTANTS_HANDMADE_$(b)))) \
+  $(eval HM_BASE_$(b) := $(call mutant_tests,$(MUTANTS_HANDMADE_$(b)))))
+HM_JOBS     := $(foreach b,$(HM_BLOCKS),$(addprefix mutant-handmade/$(b)/,$(HM_IDS_$(b))))
+.PHONY: $(MUTANT_JOBS) $(HM_JOBS)
+mutants: $(MUTANT_JOBS) $(HM_JOBS) $(addprefix run/,$(filter $(ALL_RUNS), \
+    $(foreach b,$(MUT_BLOCKS),$(MUTANT_BASE_$(b))) $(foreach b,$(HM_BLOCKS),$(HM_BASE_$(b)))))
+	$(call not_run,mutants,$(sort $(MUT_BLOCKS) $(HM_BLOCKS)),no mutant table)
 	@status=0; $(foreach b,$(MUT_BLOCKS),B=$(B) tests/mutants/run_mutants.sh $(B)/mutants/$(b) \
-	    $(MUTANTS_$(b)) || status=1;) exit $$status
+	    $(MUTANTS_$(b)) || status=1;) \
+	$(foreach b,$(HM_BLOCKS),n=0; \
+	  for pair in $(subst /,:,$(HM_BASE_$(b))); do \
+	    grep -qx "PASS $$pair" $(LOGS)/$$(echo $$pair | tr : .).res 2>/dev/null || \
+	      { echo "baseline: $$pair does not pass on the unchanged RTL"; status=1; }; \
+	  done; \
+	  for id in $(HM_IDS_$(b)); do \
+	    res=$(B)/mutants/$(b)-handmade/$$id.res; n=$$((n + 1)); \
+	    result=$$(cut -f1 $$res 2>/dev/null); reason=$$(cut -f2- $$res 2>/dev/null); \
+	    case "$$result" in (killed|equivalent) ;; (*) status=1;; esac; \
+	    echo "$(b) hand-made $$id: $${result:-error}: $${reason:-no verdict}"; \
+	  done; \
+	  [ $$n -gt 0 ] || { echo "$(MUTANTS_HANDMADE_$(b)): no rows"; status=1; };) exit $$status
 $(MUTANT_JOBS): mutant/%:
 	$(call need,iverilog vvp eqy sby yosys yices-smt2)
 	@RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh $(B)/mutants/$(*D) $(MUTANTS_$(*D)) $(*F)
+$(HM_JOBS): mutant-handmade/%:
+	$(call need,iverilog vvp eqy sby yosys yices-smt2)
+	@RUN_TIMEOUT=120 B=$(B) tests/mutants/run_mutants.sh $(B)/mutants/$(*D)-handmade \
+	    $(MUTANTS_HANDMADE_$(*D)) $(*F)
 
 # ---------------------------------------------------------------- pnr
 # Release flow, not run by CI, per block with flow/<block>/config.mk, in build/pnr/<block> (the
@@ -362,6 +404,9 @@ $(addprefix pnr/,$(BLOCKS)): pnr/%:
 # and the logic that placement and routing start from. GLS_NETLIST=<file> (with BLOCK=<name>)
 # runs another, such as the final 6_final.v (with the clock tree, resizing and hold buffers).
 # Tests: GLS_TESTS_<block>, each built from its testbench's packages and files (no checkers).
+# A block with a hard macro names the kit's Verilog model files of the macro in GLS_MODELS_<block>
+# and the defines they need in GLS_DEFINES_<block> (the IHP SRAM models take -DFUNCTIONAL, their
+# behavioural mode without the specify block's delayed nets); both enter only its gls builds.
 GLS_NETLIST ?=
 ifneq ($(GLS_NETLIST),)
   ifneq ($(words $(GLS_BLOCKS)),1)
@@ -373,6 +418,8 @@ GLS_CELLS    = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_stdcell/verilog
 GLS_RUNS    := $(foreach b,$(BLOCKS),$(addprefix run-gls/,$(GLS_TESTS_$(b))))
 # Icarus reads the cells' specify blocks before -gno-specify drops them, and prints this line for
 # each of their ifnone edge paths; any other line of the compile output fails the build.
+# The kit's SRAM models print nothing with these flags, -DFUNCTIONAL or not (Icarus 13, checked on
+# RM_IHPSG13_1P_1024x16_c2_bm_bist.v with its core model), so this stays the only accepted line.
 GLS_CELL_NOTE = ^$(GLS_CELLS)/sg13g2_stdcell\.v:[0-9]+: sorry: ifnone with an edge-sensitive path is not supported\.$$
 
 .PHONY: $(GLS_RUNS)
@@ -406,8 +453,11 @@ $(B)/gls/%/built: $(B)/gls/$$(*D)/netlist.v $(SOURCES)
 	@mkdir -p $(@D) $(LOGS); rm -f $@; echo "build gls $(*F)"; log=$(LOGS)/build.gls.$(*F).log; \
 	if [ ! -f $(GLS_CELLS)/sg13g2_stdcell.v ] || [ ! -f $(GLS_CELLS)/sg13g2_udp.v ]; then \
 	  echo "BUILD FAILED gls $(*F): no cell models in $(GLS_CELLS)"; \
-	elif iverilog -g2012 -gno-specify $(INCS_$(*F)) -s $(*F) -o $(@D)/$(*F).vvp \
-	    $(GLS_CELLS)/sg13g2_udp.v $(GLS_CELLS)/sg13g2_stdcell.v $(B)/gls/$(*D)/netlist.v \
+	elif ! ls $(GLS_MODELS_$(*D)) >/dev/null 2>&1; then \
+	  echo "BUILD FAILED gls $(*F): a macro model of GLS_MODELS_$(*D) is missing"; \
+	elif iverilog -g2012 -gno-specify $(GLS_DEFINES_$(*D)) $(INCS_$(*F)) -s $(*F) \
+	    -o $(@D)/$(*F).vvp $(GLS_CELLS)/sg13g2_udp.v $(GLS_CELLS)/sg13g2_stdcell.v \
+	    $(GLS_MODELS_$(*D)) $(B)/gls/$(*D)/netlist.v \
 	    $(PKG_$(*F)) $(FILES_$(*F)) >$$log 2>&1 && ! grep -v -E '$(GLS_CELL_NOTE)' $$log | grep -q .; then \
 	  touch $@; \
 	else echo "BUILD FAILED gls $(*F): see $$log"; fi

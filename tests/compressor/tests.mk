@@ -5,11 +5,14 @@
 # Format, for block <b>, testbench <tb> and Verilator variant <v> (names without spaces):
 #   BLOCKS += <b>
 #   TOP_<b>       top module; absent for a pseudo-block: no lint, elab or pnr
-#   FLIST_<b>     file list rtl/<b>/<b>.f: +incdir+ lines and sources, // or # comments;
+#   FLIST_<b>     file list rtl/<b>/<b>.f: +incdir+ lines and sources, // or # comments, and
+#                 "-f <list>" lines naming another block's list (its words come in place);
 #                 lint, elab, coverage and every testbench without RTL_<tb> use it
 #   DEFS_<b>      localparam include files, each linted alone as well (optional)
 #   WAIVERS_<b>   the block's own Verilator lint waiver files, read after rtl/lint_waivers.vlt;
 #                 each waiver with its reason (optional)
+#   LINT_PARAMS_<b> parameter sets at which make lint lints the top again with Verilator -Wall
+#                 and slang, each <name>:-G<param>=<value>[,-G<param>=<value>...] (optional)
 #   TBS_<b>       testbench top modules of the block
 #   RTL_<tb>      .f and .v files compiled instead of FLIST_<b> (optional); a file named by
 #                 two lists (a shared rtl/common file) is compiled once
@@ -24,10 +27,17 @@
 #   PERF_<b>      runs (<sim>/<test>) whose CLOCKS and PERF lines make perf and make test print
 #   COVER_<b>     cover-point file (labels cp_*), then its bind file; compiled into every
 #                 Verilator build of the block, read by make coverage (optional)
-#   MUTANTS_<b>   mutant table for make mutants (optional)
+#   MUTANTS_<b>   mutant table for make mutants: 30 drawn faults; eqy configurations of its
+#                 eqy:<config> rows sit in the table's folder (optional)
+#   MUTANTS_HANDMADE_<b> a table of faults made by hand, same columns, run by make mutants
+#                 outside the 30-row count; each must be killed or proved, none waived (optional)
 #   GLS_TESTS_<b> gate-level tests of the synthesized netlist, make gls and make pnr (optional)
 #   GLS_PARAMS_<b> parameter:port pairs: the gate-level copy of the netlist declares each
 #                 parameter again, at the width of that port (optional)
+#   GLS_MODELS_<b> Verilog model files of the hard macros in the netlist, from the kit, compiled
+#                 in the block's gate-level builds only (optional)
+#   GLS_DEFINES_<b> defines of those builds, such as -DFUNCTIONAL for the kit's SRAM models
+#                 (optional)
 # Test names are unique across the project. Every testbench compiles with -I of rtl/<b>,
 # tests/<b>, rtl/common and the folder of each of its packages. Helper variables of a file
 # take its block's prefix (FC_ here), since all files share one namespace.
