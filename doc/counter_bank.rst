@@ -214,7 +214,8 @@ change between those edges has no effect until the next one. In strobe mode:
 a strobe sampled at Ee is ignored (so the first interval has at least one
 edge); a strobe sampled at an edge where ``enable`` is sampled low makes no
 boundary; a strobe held high for k clocks makes k boundaries one edge apart
-(intervals of one edge; while the first one's dump runs, the others overrun).
+(intervals of one edge; those that end before the first one's dump posts
+its last word overrun, and the one at that edge takes its snapshot).
 
 Timer, L = 3 (the boundary edges are Ee+4 and Ee+7)::
 
@@ -389,14 +390,79 @@ stage stops. Each later grant posts one word::
 
 A request that waits for its grant waits with any number of cycles; nothing is
 lost or reordered. ``dump_valid`` is always in the column after the edge that
-posts the dump's last word, and ``busy`` is 0 from that column on (unless a
-new dump started at that edge, which cannot happen: see `Overrun`_).
+posts the dump's last word, and ``busy`` is 0 from that column on, unless a
+boundary at that same edge took its snapshot and started the next dump (see
+`Back-to-back dumps`_).
+
+A grant delay of d cycles on the first word (``wr_gnt`` low in columns Eb+3
+to Eb+2+d, high from Eb+3+d on) moves every post by d: the last word is
+posted at Eb+W+2+d.
+
+Back-to-back dumps
+------------------
+
+The edge that posts a dump's last word frees the snapshot bank: every word
+has left s1 by then, and s1 is the only reader of the bank. **A boundary at
+that edge takes its snapshot** and starts the next dump there, as if the
+block were idle:
+
+* the new dump writes the *other* bank: the burst bank bit toggles at that
+  edge for the dump just finished, and the new dump's start address is
+  formed from the toggled bit (the averaged bank bit likewise, when the dump
+  just finished had averages);
+* it uses ``burst_base`` and ``avg_base`` as sampled at that edge, and the
+  sequence number of the interval that the boundary ends;
+* ``dump_valid`` of the finished dump is in the column after that edge, with
+  the finished dump's bank, sequence number and flags; ``busy`` stays 1 in
+  that column and on (the new dump), so ``busy`` does not fall between the
+  two dumps;
+* the new dump's words are posted from Eb+3 on, as for any boundary Eb.
+
+Where a boundary Eb' falls against the last post Ep of the dump before it:
+
+=========================  ============================  ========================================
+boundary edge              ``busy`` in column Eb'        result
+=========================  ============================  ========================================
+Eb' = Ep - 1 (or earlier)  1                             overrun (see `Overrun`_)
+Eb' = Ep                   1 (the last post's column)    snapshot taken, next dump starts
+Eb' = Ep + 1 (or later)    0                             snapshot taken, block was idle
+=========================  ============================  ========================================
+
+With grant every cycle, Ep = Eb + W + 2 for the dump of boundary Eb. So a timer
+interval of L clocks after a dump of W words gives Eb' = Eb + L: L = W + 2 puts
+the boundary on the last post, L = W + 1 overruns, L = W + 3 finds the block
+idle. With the first word's grant delayed by d cycles (as above), the
+boundary at Eb + L is on the last post for d = L - W - 2, one clock after it
+for d = L - W - 3, one clock before it (overrun) for d = L - W - 1. In strobe
+mode Eb' = Es' + 1 for a strobe sampled at Es'.
+
+Boundary on the last post, ``NUM_CH`` = 2, no averages, grant every cycle,
+L = W + 2 = 4; bank B0 = ``burst_base`` + bank x 2 for the first dump, B1 the
+other bank for the second::
+
+   edge        Eb   Eb+1 Eb+2 Eb+3 Eb+4 Eb+5 Eb+6 Eb+7 Eb+8 Eb+9
+   boundary    yes  .    .    .    yes  .    .    .    yes  .     Eb' = Eb+4 = last post
+   busy        0    1    1    1    1    1    1    1    1    1
+   wr_req      0    0    0    1    1    0    0    1    1    0
+   wr_addr     .    .    .    B0+0 B0+1 .    .    B1+0 B1+1 .
+   wr_gnt      1    1    1    1    1    1    1    1    1    1     posted at Eb+3, Eb+4, Eb+7, ...
+   dump_valid  0    0    0    0    0    1    0    0    0    1     dump of Eb; dump of Eb+4
+   dump_bank   0    0    0    0    0    b    0    0    0    ~b
+
+Every interval is then dumped (the write port idles two columns between the
+dumps, the issue and s1 latency of the new one): **the shortest timer interval
+that never overruns, with grant every cycle, is W + 2 clocks** (``NUM_CH`` + 2
+for burst dumps, 2 x ``NUM_CH`` + 2 for the N-th interval's dump; an interval
+of at least 2 x ``NUM_CH`` + 2 clocks never overruns at any N). This follows
+from the timing above; no test measures it as a figure (``cb_last_post``
+checks a boundary on the last post and one clock either side of it).
 
 Overrun
 =======
 
-**A boundary at Eb overruns if** ``busy`` **is 1 in column Eb** (a dump is
-still writing; this includes the edge that posts the dump's last word). Then:
+**A boundary at Eb overruns if** ``busy`` **is 1 in column Eb and Eb does not
+post the dump's last word** (a dump is still writing after Eb). A boundary at
+the last-post edge takes its snapshot (see `Back-to-back dumps`_). Then:
 
 * the counters restart as at any boundary (interval timing never stretches);
   the ended interval's counts are lost, no snapshot is taken, nothing is
@@ -435,8 +501,9 @@ output             meaning
 ``overrun``        one pulse per overrunning boundary, in the column after it
 ``overrun_count``  overruns since reset, saturating at 65,535
 ``busy``           from the column after a dump's boundary edge up to and including
-                   the column of the edge that posts its last word; the overrun rule
-                   is defined by it
+                   the column of the edge that posts its last word; stays 1 where the
+                   next dump is taken at that edge; a boundary overruns when it is 1
+                   and the edge posts no last word
 =================  =============================================================
 
 Reset
@@ -492,14 +559,16 @@ When configuration is sampled         ``intv_len`` at the edge opening each   A 
                                       opening each period; bases at the
                                       dump's boundary.
 ``avg_len`` out of 1..16              0 is taken as 1, 17 to 31 as 16.        Every port value gives a defined period.
-Interval shorter than a dump          Allowed; its boundaries overrun.        The timer never stretches; overrun reports it.
+Interval shorter than a dump          Allowed; a boundary before the last     The timer never stretches; overrun reports it.
+                                      post overruns.
 Enable fall                           Ends the interval without dump or       The interval is incomplete; its counts do not
                                       number; period ends; dump in progress   belong to any full interval. The dump in progress
                                       completes; banks kept.                  carries a complete interval.
 Sequence number                       Counts boundaries from 0 after reset,   The ground sees lost intervals as gaps in
                                       wraps at 2^16; overrun consumes one.    ``dump_seq``.
-Overrun at the last-post edge         Overruns (``busy`` is still 1 there).   One flop decides; the rule reads straight off
-                                                                              the ``busy`` port.
+Boundary at the last-post edge        Takes its snapshot; the next dump       The snapshot bank is free there (every word has
+                                      starts at once, on the toggled bank     left s1); losing that interval would cost one
+                                      bits; ``busy`` stays 1.                 clock of dump throughput for nothing.
 First interval of a period lost       The first dumped interval loads.        Otherwise the sum would include the previous
                                                                               period's stale accumulator.
 N-th interval lost                    No averaged words for that period; the  The averages are written by the N-th interval's
@@ -601,7 +670,7 @@ the N-th of its period; both for N = 1). All from flops through small logic.
 
 ``cb_dump #(NUM_CH, ADDR_W)``: in ``iv_bnd``, ``iv_seq``, ``iv_first``,
 ``iv_last``, ``burst_base``, ``avg_base``, ``cn_snap``; out ``dm_take`` (=
-``iv_bnd`` and not busy); the write port, the ``dump_*`` outputs, ``overrun``,
+``iv_bnd`` and (not busy, or this edge posts the dump's last word)); the write port, the ``dump_*`` outputs, ``overrun``,
 ``overrun_count``, ``busy``. Holds ``wp_ram_1r1w`` (``NUM_CH`` x 16) and
 ``wp_stream_slice`` (address and data, plus an internal last-word bit).
 
@@ -651,8 +720,8 @@ test                       what it does
 ``cb_enable``              enable rise, fall mid-interval, mid-dump, mid-period, at a boundary
                            edge, one-cycle low; period restart, banks and sequence kept
 ``cb_overrun``             stalled grant forces overrun of a first, a middle and an N-th
-                           interval; overrun at the last-post edge; ``dump_partial``; count,
-                           sequence gap, banks unchanged
+                           interval; boundary at the last-post edge (snapshot taken);
+                           ``dump_partial``; count, sequence gap, banks unchanged
 ``cb_overrun_sat``         interval length 1 under a stall long enough for 65,536 overruns:
                            ``overrun_count`` stays at 65,535
 ``cb_reset``               asynchronous reset mid-interval, mid-dump, with a write waiting for
@@ -664,12 +733,18 @@ test                       what it does
 ``cb_perf``                grant every cycle; dumps with and without averages; prints
                            ``PERF`` lines with the clocks from Eb to ``dump_valid``; fails above
                            ``NUM_CH`` + 4 and 2 x ``NUM_CH`` + 6
+``cb_last_post``           a boundary at the edge of a dump's last post, put there by the
+                           first word's grant delay d = L - W - 2 and by a last word held to
+                           that edge, and at one clock either side (overrun before, idle
+                           after); timer and strobe; burst and averaged dumps; bases changed
+                           at the boundary; the next dump's bank, addresses and sequence
+                           number checked
 ``cb_gls_reset``           every input known from time 0, reset held, released: every output 0
                            in reset and known after it (Icarus from X; also on the netlist)
 =========================  =====================================================================
 
-``cb_latency``, ``cb_max_rate``, ``cb_overrun``, ``cb_random`` and ``cb_perf``
-also run at ``NUM_CH`` = 1 and ``NUM_CH`` = 64 (Verilator), and ``cb_banks``
+``cb_latency``, ``cb_max_rate``, ``cb_overrun``, ``cb_random``, ``cb_perf`` and
+``cb_last_post`` also run at ``NUM_CH`` = 1 and ``NUM_CH`` = 64 (Verilator), and ``cb_banks``
 with ``ADDR_W`` = 6, where regions wrap often.
 
 Cover points
@@ -689,7 +764,8 @@ address wrap inside a dump                               ``cb_banks``
 strobe and timer boundaries; switch between them         ``cb_strobe``, ``cb_timer``
 enable fall mid-interval, mid-dump, at a boundary        ``cb_enable``
 overrun of a first, a middle, an N-th interval           ``cb_overrun``
-overrun at the last-post edge                            ``cb_overrun``
+boundary at the last-post edge of a burst and of an      ``cb_last_post``
+averaged dump; boundary one clock before and one after
 ``overrun_count`` saturated                              ``cb_overrun_sat``
 grant delay 0, 1 and many cycles; skid entry full        ``cb_random``
 reset mid-interval, mid-dump, with a request waiting     ``cb_reset``
@@ -707,20 +783,51 @@ checker (bound)                   properties
                                   current dump's region (base + bank x NUM_CH + offset,
                                   wrapped, bases as sampled at its boundary); words per dump
                                   exactly NUM_CH or 2 x NUM_CH; one ``dump_valid`` per dump,
-                                  in the column after its last post; status fields 0 without
-                                  ``dump_valid``; no post while ``busy`` is 0; ``overrun``
+                                  in the column after its last post (``busy`` 0 there
+                                  unless the next dump was taken at that post); status fields
+                                  0 without ``dump_valid``; no post while ``busy`` is 0; ``overrun``
                                   only in a column after one with ``busy`` = 1;
                                   ``overrun_count`` moves only with
                                   ``overrun``, by one, and never wraps
 ``cb_counter_checker``            no counter above 16,383; each counter changes by at most +1
                                   per edge except at a boundary (to 0 or 1) or when stopped
                                   (to 0); the snapshot equals the counter at the take edge;
-                                  snapshot stable while ``busy``
+                                  snapshot stable from one take to the next (a take can
+                                  come in a column with ``busy`` = 1: the last post's)
 ``cb_interval_checker``           ``iv_bnd`` only with ``iv_run``; timer boundaries exactly L
                                   edges apart; sequence number advances by one per boundary;
                                   ``iv_first`` and ``iv_last`` agree with N
-``cb_dump_checker``               ``dm_take`` only with ``iv_bnd`` and not busy; at most one
-                                  accumulator read and one write per edge, never the same
-                                  word read and written at one edge; no write-back in a dump
-                                  with averages
+``cb_dump_checker``               ``dm_take`` exactly at a boundary with no dump writing
+                                  after its edge (not busy, or the edge posts the last word);
+                                  ``overrun`` one column after a boundary without a take, and
+                                  only then; ``busy`` exactly while a dump runs, from its take
+                                  to its last post; ``dump_valid`` exactly in the column after
+                                  a last post; ``dump_seq`` the number sampled at that dump's
+                                  take; for a dump granted in every column since its boundary,
+                                  ``dump_valid`` within ``NUM_CH`` + 4 and 2 x ``NUM_CH`` + 6;
+                                  at most one accumulator read and one write per edge, never
+                                  the same word read and written at one edge; no write-back
+                                  in a dump with averages
 ================================  ============================================================
+
+Formal
+------
+
+SymbiYosys harnesses in ``formal/counter_bank/``, each a prove task (abc pdr, unbounded) and
+a cover task; the same properties run as concurrent SVA in the checkers above.
+
+=========================  ===================================================================
+harness                    proves
+=========================  ===================================================================
+``cb_formal_counters``     ``cb_counters`` at ``NUM_CH`` = 2: each snapshot equals a reference
+                           count of the interval, saturating at 16,383; the snapshot holds
+                           between takes
+``cb_formal_dump``         ``cb_dump`` at ``NUM_CH`` = 2, ``ADDR_W`` = 3: the take and overrun
+                           rule, ``busy``, one status pulse per dump with its bank, flags and
+                           sequence number, the write addresses, request and payload held
+                           until grant, ``overrun_count`` steps and saturation, the dump time
+                           with grant every cycle
+``cb_formal_interval``     ``cb_interval`` from reset, every input free, lengths 0 to 7,
+                           against the harness's own interval state from `Intervals`_,
+                           `Enable`_ and the sequence and period rules
+=========================  ===================================================================

@@ -112,11 +112,14 @@ module cb_dump #(
   wire                 dm_out_last;
   wire                 dm_post;
   wire                 dm_post_last;
+  wire                 dm_bank_next_c;
+  wire                 dm_avg_bank_next_c;
 
-  // A boundary takes its snapshot only when no dump is writing; otherwise the
-  // interval is lost and the boundary overruns.
-  assign dm_take          = iv_bnd & ~dm_busy_q;
-  assign dm_overrun       = iv_bnd & dm_busy_q;
+  // A boundary takes its snapshot when no dump is writing after its edge: none
+  // is busy, or the edge posts the dump's last word (every word has left s1, so
+  // the snapshot bank is free). Otherwise the interval is lost: overrun.
+  assign dm_take          = iv_bnd & (~dm_busy_q | dm_post_last);
+  assign dm_overrun       = iv_bnd & dm_busy_q & ~dm_post_last;
   // The first interval of a period starts from a clean period state.
   assign dm_period_loaded = dm_loaded_q & ~iv_first;
   assign dm_period_lost   = dm_lost_q & ~iv_first;
@@ -222,6 +225,10 @@ module cb_dump #(
         dm_loaded_q    <= 1'b1;
         dm_lost_q      <= dm_period_lost;
       end else begin
+        // A dump ends here with no new one taken.
+        if (dm_post_last) begin
+          dm_busy_q <= 1'b0;
+        end
         if (dm_overrun) begin
           dm_loaded_q <= dm_period_loaded;
           dm_lost_q   <= 1'b1;
@@ -239,26 +246,27 @@ module cb_dump #(
         if (dm_adv_s1 && dm_ceiling_s1) begin
           dm_sat_q <= 1'b1;
         end
-        // The bank bits move once the dump is fully written; a boundary cannot
-        // start the next dump before then.
-        if (dm_post_last) begin
-          dm_busy_q <= 1'b0;
-          dm_bank_q <= ~dm_bank_q;
-          if (dm_with_avg_q) begin
-            dm_avg_bank_q <= ~dm_avg_bank_q;
-          end
-        end
       end
+      // The bank bits move once the dump is fully written, also where the next
+      // dump is taken at that edge.
+      dm_bank_q     <= dm_bank_next_c;
+      dm_avg_bank_q <= dm_avg_bank_next_c;
     end
   end
 
+  // Bank bits after this edge: a dump taken at its predecessor's last post
+  // writes the other bank.
+  assign dm_bank_next_c     = dm_bank_q ^ dm_post_last;
+  assign dm_avg_bank_next_c = dm_avg_bank_q ^ (dm_post_last & dm_with_avg_q);
+
   // Start addresses and the sequence number are read only during the dump that
-  // loaded them.
+  // loaded them. Both bank offsets are added ahead and the late bank bit only
+  // selects, so the grant reaches these flops through a multiplexer.
   always @(posedge clk) begin
     if (dm_take) begin
       dm_seq_q         <= iv_seq;
-      dm_burst_start_q <= burst_base + (dm_bank_q ? DM_STRIDE : {ADDR_W{1'b0}});
-      dm_avg_start_q   <= avg_base + (dm_avg_bank_q ? DM_STRIDE : {ADDR_W{1'b0}});
+      dm_burst_start_q <= dm_bank_next_c ? (burst_base + DM_STRIDE) : burst_base;
+      dm_avg_start_q   <= dm_avg_bank_next_c ? (avg_base + DM_STRIDE) : avg_base;
     end
   end
 

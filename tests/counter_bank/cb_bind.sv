@@ -35,7 +35,9 @@ bind fast_counter_bank cb_counter_checker #(
     .iv_bnd    (iv_bnd),
     .dm_take   (dm_take),
     .cn_snap   (cn_snap),
-    .busy      (busy)
+    .busy      (busy),
+    .wr_req    (wr_req),
+    .wr_gnt    (wr_gnt)
 );
 
 bind fast_counter_bank cb_interval_checker u_cb_interval_checker (
@@ -59,9 +61,15 @@ bind cb_dump cb_dump_checker #(
     .clk        (clk),
     .rst_n      (rst_n),
     .iv_bnd     (iv_bnd),
+    .iv_seq     (iv_seq),
     .iv_last    (iv_last),
     .dm_take    (dm_take),
     .busy       (busy),
+    .wr_req     (wr_req),
+    .wr_gnt     (wr_gnt),
+    .dump_valid (dump_valid),
+    .dump_seq   (dump_seq),
+    .overrun    (overrun),
     .acc_rd_en  (u_acc_ram.rd_en),
     .acc_rd_addr(u_acc_ram.rd_addr),
     .acc_wr_en  (u_acc_ram.wr_en),

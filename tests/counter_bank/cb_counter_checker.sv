@@ -1,6 +1,6 @@
 // cb_counter_checker.sv: bound checker for the counters and the snapshot bank ("Intervals",
 // "Counters and accumulators"): saturation, one step per edge, restart at a boundary, the
-// snapshot taken at the take edge and held through the dump.
+// snapshot taken at the take edge and held from one take to the next.
 module cb_counter_checker #(
     parameter integer NUM_CH = 16
 ) (
@@ -12,7 +12,9 @@ module cb_counter_checker #(
     input logic                 iv_bnd,
     input logic                 dm_take,
     input logic [NUM_CH*14-1:0] cn_snap,
-    input logic                 busy
+    input logic                 busy,
+    input logic                 wr_req,
+    input logic                 wr_gnt
 );
   localparam logic [13:0] CNT_MAX = 14'h3fff;
 
@@ -23,18 +25,20 @@ module cb_counter_checker #(
     else cc_armed_q <= 1'b1;
   end
 
+  // A take while busy is only at a post (the dump checker holds it to the last one).
   a_take_with_boundary :
-  assert property (@(posedge clk) disable iff (!rs_rst_n) dm_take |-> iv_bnd && !busy)
+  assert property (@(posedge clk) disable iff (!rs_rst_n) dm_take |-> iv_bnd &&
+      (!busy || (wr_req && wr_gnt)))
   else $error("cb_counter_checker: a_take_with_boundary: snapshot taken without a boundary");
 
-  // The bank holds its words from the take through the whole dump.
+  // The bank holds its words from one take to the next, so through the whole dump.
   a_snap_stable :
-  assert property (@(posedge clk) disable iff (!rs_rst_n || !cc_armed_q) busy && $past(
-      busy
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !cc_armed_q) !$past(
+      dm_take
   ) |-> $stable(
       cn_snap
   ))
-  else $error("cb_counter_checker: a_snap_stable: snapshot bank changed during a dump");
+  else $error("cb_counter_checker: a_snap_stable: snapshot bank changed without a take");
 
   // Each counter and its inputs as sampled at the last edge, for a next-state check.
   logic [NUM_CH*14-1:0] cc_count;

@@ -17,6 +17,7 @@ module cb_cover #(
     input logic              iv_bnd,
     input logic              iv_first,
     input logic              iv_last,
+    input logic              dm_take,
     input logic [      13:0] cn_count_q   [0:NUM_CH-1],
     input logic              skid_full,
     input logic              wr_req,
@@ -81,7 +82,8 @@ module cb_cover #(
       if (cv_stop_edge || (iv_bnd && iv_last)) cv_period_q <= '0;
       else if (iv_bnd) cv_period_q <= cv_period_q + 5'd1;
       if (cv_stop_edge || iv_bnd) cv_strobe_mode_q <= (intv_len == 24'd0);
-      if (iv_bnd && !busy) begin
+      // A take at a last post restarts the count: that post closes the dump before.
+      if (dm_take) begin
         cv_words_q    <= '0;
         cv_dump_avg_q <= iv_last;
       end else if (cv_post) begin
@@ -197,15 +199,22 @@ module cb_cover #(
 
   // Cover point: overrun of a first, a middle, an N-th interval.
   cp_overrun_first :
-  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && busy && iv_first);
+  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && !dm_take && iv_first);
   cp_overrun_middle :
-  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && busy && !iv_first && !iv_last);
+  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && !dm_take && !iv_first && !iv_last);
   cp_overrun_nth :
-  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && busy && iv_last && !iv_first);
+  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && !dm_take && iv_last && !iv_first);
 
-  // Cover point: overrun at the last-post edge.
-  cp_overrun_at_last_post :
-  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && busy && cv_last_post);
+  // Cover point: boundary at the last-post edge of a burst and of an averaged dump (the snapshot
+  // is taken); boundary one clock before the last post (overrun) and one after (block idle).
+  cp_take_at_last_post_burst :
+  cover property (@(posedge clk) disable iff (cv_off) dm_take && cv_last_post && !cv_dump_avg_q);
+  cp_take_at_last_post_avg :
+  cover property (@(posedge clk) disable iff (cv_off) dm_take && cv_last_post && cv_dump_avg_q);
+  cp_overrun_before_last_post :
+  cover property (@(posedge clk) disable iff (cv_off) iv_bnd && !dm_take ##1 cv_last_post);
+  cp_boundary_after_last_post :
+  cover property (@(posedge clk) disable iff (cv_off) cv_last_post ##1 iv_bnd && dm_take && !busy);
 
   // Cover point: overrun_count saturated (an overrun while the count is already 65,535).
   cp_overrun_count_saturated :

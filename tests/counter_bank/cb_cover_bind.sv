@@ -15,6 +15,7 @@ bind fast_counter_bank cb_cover #(
     .iv_bnd       (iv_bnd),
     .iv_first     (iv_first),
     .iv_last      (iv_last),
+    .dm_take      (dm_take),
     .cn_count_q   (u_counters.cn_count_q),
     .skid_full    (u_dump.u_wr_slice.ss_skid_valid_q),
     .wr_req       (wr_req),

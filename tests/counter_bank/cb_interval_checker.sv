@@ -21,6 +21,7 @@ module cb_interval_checker (
   logic [ 3:0] ic_last_q;  // N - 1 of the period
   logic        ic_strobe_q;  // a strobe sampled at a counting edge of the open interval
   logic        ic_armed_q;
+  logic        ic_enable_q;  // enable as sampled at the last edge
   logic        ic_open;  // this edge opens an interval: Ee or a boundary
   logic [ 3:0] ic_n_last;
 
@@ -36,8 +37,10 @@ module cb_interval_checker (
       ic_last_q   <= '0;
       ic_strobe_q <= 1'b0;
       ic_armed_q  <= 1'b0;
+      ic_enable_q <= 1'b0;
     end else begin
-      ic_armed_q <= 1'b1;
+      ic_armed_q  <= 1'b1;
+      ic_enable_q <= enable;
       if (ic_open) begin
         ic_timer_q <= (intv_len != 24'd0);
         // From Ee the first boundary is L + 1 edges on; from a boundary, L edges.
@@ -60,6 +63,11 @@ module cb_interval_checker (
       end
     end
   end
+
+  // Running from the edge after enable is sampled high, stopped from the edge after it is low.
+  a_run :
+  assert property (@(posedge clk) disable iff (!rs_rst_n || !ic_armed_q) iv_run == ic_enable_q)
+  else $error("cb_interval_checker: a_run: iv_run does not follow enable by one edge");
 
   a_bnd_running :
   assert property (@(posedge clk) disable iff (!rs_rst_n) iv_bnd |-> iv_run)

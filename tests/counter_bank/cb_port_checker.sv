@@ -71,8 +71,9 @@ module cb_port_checker #(
       pc_bbase_prev_q <= burst_base;
       pc_abase_prev_q <= avg_base;
       pc_last_post_q  <= 1'b0;
-      // busy rises in the column after the boundary edge: the bases of that edge hold.
-      if (busy && !pc_busy_q) begin
+      // busy rises in the column after the boundary edge, or stays 1 with dump_valid when the
+      // next dump was taken at the last post: the bases of that edge hold.
+      if (busy && (!pc_busy_q || dump_valid)) begin
         pc_bbase_q <= pc_bbase_prev_q;
         pc_abase_q <= pc_abase_prev_q;
         pc_words_q <= '0;
@@ -132,10 +133,10 @@ module cb_port_checker #(
   assert property (@(posedge clk) disable iff (pc_off) pc_post |-> pc_words_q < WORDS_AVG)
   else $error("cb_port_checker: a_words_bounded: more than 2 x NUM_CH words in a dump");
 
-  // One dump_valid per dump, in the column after its last post, where busy has fallen.
+  // One dump_valid per dump, in the column after its last post; busy has fallen there unless
+  // the next dump was taken at that post ("Back-to-back dumps").
   a_valid_after_post :
-  assert property (@(posedge clk) disable iff (pc_off) dump_valid |-> pc_last_post_q && !busy &&
-      pc_busy_q)
+  assert property (@(posedge clk) disable iff (pc_off) dump_valid |-> pc_last_post_q && pc_busy_q)
   else $error("cb_port_checker: a_valid_after_post: dump_valid not right after a last post");
 
   a_busy_fall_valid :

@@ -185,6 +185,8 @@ module tb_fast_counter_bank;
   integer mdl_periods;
   integer mdl_last_take_pos;
   integer mdl_last_take_edge;
+  reg mdl_bnd_last_post;  // the latest boundary fell on the edge of a dump's last post
+  reg mdl_bnd_overran;  // the latest boundary overran
   // The dump in progress.
   reg dp_active;
   integer dp_words;
@@ -199,6 +201,7 @@ module tb_fast_counter_bank;
   integer dp_bbase;
   integer dp_abase;
   integer dp_start;
+  integer dp_last_post_edge;  // edge that posted the last word of the latest dump
   integer dp_lo[0:NUM_CH-1];
   integer dp_hi[0:NUM_CH-1];
   integer dp_val[0:NUM_CH-1];
@@ -254,7 +257,10 @@ module tb_fast_counter_bank;
   integer cov_ovr_first;
   integer cov_ovr_middle;
   integer cov_ovr_last;
-  integer cov_ovr_lastpost;
+  integer cov_take_lastpost;
+  integer cov_take_lastpost_avg;
+  integer cov_lp_before;
+  integer cov_lp_after;
   integer cov_partial;
   integer cov_ovr_sat;
   integer cov_len_change;
@@ -374,28 +380,29 @@ module tb_fast_counter_bank;
   task automatic tb_flush();
     integer ch;
     tb_clear_rings();
-    tb_rise_seen     = {NUM_CH{1'b0}};
-    mdl_run          = 1'b0;
-    mdl_run_prev     = 1'b0;
-    mdl_timer        = 1'b0;
-    mdl_due          = -1;
-    mdl_strobe_armed = 1'b0;
-    mdl_seq          = 0;
-    mdl_pos          = 1;
-    mdl_n            = 1;
-    mdl_loaded       = 1'b0;
-    mdl_lost         = 1'b0;
-    mdl_bank         = 1'b0;
-    mdl_avg_bank     = 1'b0;
-    mdl_ovr_count    = 0;
-    dp_active        = 1'b0;
-    dp_posted        = 0;
-    dp_words         = 0;
-    exp_busy         = 1'b0;
-    exp_ovr          = 1'b0;
-    st_pending       = 1'b0;
-    tb_stall         = 0;
-    tb_gnt_wait      = 0;
+    tb_rise_seen      = {NUM_CH{1'b0}};
+    mdl_run           = 1'b0;
+    mdl_run_prev      = 1'b0;
+    mdl_timer         = 1'b0;
+    mdl_due           = -1;
+    mdl_strobe_armed  = 1'b0;
+    mdl_seq           = 0;
+    mdl_pos           = 1;
+    mdl_n             = 1;
+    mdl_loaded        = 1'b0;
+    mdl_lost          = 1'b0;
+    mdl_bank          = 1'b0;
+    mdl_avg_bank      = 1'b0;
+    mdl_ovr_count     = 0;
+    dp_active         = 1'b0;
+    dp_posted         = 0;
+    dp_words          = 0;
+    dp_last_post_edge = -1;
+    exp_busy          = 1'b0;
+    exp_ovr           = 1'b0;
+    st_pending        = 1'b0;
+    tb_stall          = 0;
+    tb_gnt_wait       = 0;
     for (ch = 0; ch < NUM_CH; ch = ch + 1) begin
       mdl_lo[ch] = 0;
       mdl_hi[ch] = 0;
@@ -598,8 +605,14 @@ module tb_fast_counter_bank;
     integer ch;
     reg     first;
     reg     last;
-    first = (mdl_pos == 1);
-    last  = (mdl_pos == mdl_n);
+    reg     at_last_post;
+    first             = (mdl_pos == 1);
+    last              = (mdl_pos == mdl_n);
+    // mdl_post has already run for this edge: a dump whose last word this edge posts is done,
+    // and the snapshot bank is free for the boundary of the same edge ("Overrun").
+    at_last_post      = (dp_last_post_edge == edge_now);
+    mdl_bnd_last_post = at_last_post;
+    mdl_bnd_overran   = exp_busy && !at_last_post;
     if (tb_debug)
       $display(
           "DEBUG: edge %0d boundary seq %0d pos %0d/%0d busy %b timer %b lo0 %0d hi0 %0d",
@@ -613,7 +626,7 @@ module tb_fast_counter_bank;
           mdl_hi[0]
       );
     mdl_bnds = mdl_bnds + 1;
-    if (exp_busy) begin
+    if (exp_busy && !at_last_post) begin
       // Overrun: counts lost, nothing written, banks kept, number consumed ("Overrun").
       exp_ovr       = 1'b1;
       mdl_overruns  = mdl_overruns + 1;
@@ -623,8 +636,11 @@ module tb_fast_counter_bank;
       if (first) cov_ovr_first = cov_ovr_first + 1;
       else if (last) cov_ovr_last = cov_ovr_last + 1;
       else cov_ovr_middle = cov_ovr_middle + 1;
-      if (wr_req && wr_gnt && dp_posted == dp_words) cov_ovr_lastpost = cov_ovr_lastpost + 1;
     end else begin
+      if (at_last_post) begin
+        cov_take_lastpost = cov_take_lastpost + 1;
+        if (st_avg) cov_take_lastpost_avg = cov_take_lastpost_avg + 1;
+      end
       dp_active   = 1'b1;
       dp_words    = last ? 2 * NUM_CH : NUM_CH;
       dp_posted   = 0;
@@ -732,17 +748,18 @@ module tb_fast_counter_bank;
     tb_posts    = tb_posts + 1;
     if (dp_posted == dp_words) begin
       // Status in the column after the last post ("Status outputs").
-      dp_active   = 1'b0;
-      st_pending  = 1'b1;
-      st_due      = tb_edge + 1;
-      st_bank     = dp_bank;
-      st_avg      = dp_avg;
-      st_avg_bank = dp_avg_bank;
-      st_seq      = dp_seq;
-      st_sat      = dp_sat;
-      st_partial  = dp_partial;
-      st_start    = dp_start;
-      st_words    = dp_words;
+      dp_active         = 1'b0;
+      dp_last_post_edge = tb_edge;
+      st_pending        = 1'b1;
+      st_due            = tb_edge + 1;
+      st_bank           = dp_bank;
+      st_avg            = dp_avg;
+      st_avg_bank       = dp_avg_bank;
+      st_seq            = dp_seq;
+      st_sat            = dp_sat;
+      st_partial        = dp_partial;
+      st_start          = dp_start;
+      st_words          = dp_words;
     end
   endtask
 
@@ -1657,7 +1674,8 @@ module tb_fast_counter_bank;
       tb_wait_bnds(2 + tb_below(3));
       tb_wait_idle();
     end
-    // Overrun at the last-post edge: the dump's last word is granted at the boundary edge.
+    // Boundary at the last-post edge: the dump's last word is granted at the boundary edge, the
+    // snapshot bank is free there and the snapshot is taken ("Overrun").
     for (round = 0; round < 3; round = round + 1) begin
       tb_wait_takes(1);
       tb_gnt_force = 2;
@@ -1674,7 +1692,7 @@ module tb_fast_counter_bank;
     tb_require(cov_ovr_first, "overrun_first_interval");
     tb_require(cov_ovr_middle, "overrun_middle_interval");
     tb_require(cov_ovr_last, "overrun_nth_interval");
-    tb_require(cov_ovr_lastpost, "overrun_at_last_post");
+    tb_require(cov_take_lastpost, "take_at_last_post");
     tb_require(cov_partial, "partial_average");
   endtask
 
@@ -1691,6 +1709,133 @@ module tb_fast_counter_bank;
     enable = 1'b0;
     tb_end_check();
     tb_require(cov_ovr_sat, "overrun_count_saturated");
+  endtask
+
+  // One round of cb_last_post. The dump that the boundary at take_edge started is finishing; its
+  // last word is posted at edge post_edge = bnd_edge + offset, where bnd_edge is the next
+  // boundary (offset -1: the boundary comes one clock after the last post; 0: in its clock; +1:
+  // one clock before it). by_latency: the first word waits (grant low) for the latency that
+  // puts the last post there, then every word is granted in turn ("Timing with a grant delay");
+  // otherwise every word but the last is granted at once and the last waits. The bases change
+  // in the column of the boundary, so the next dump must use its own start addresses.
+  task automatic tb_last_post_round(input integer take_edge, input integer bnd_edge,
+                                    input integer offset, input reg by_latency);
+    integer post_edge;
+    integer latency;
+    integer words;
+    integer bnds;
+    integer takes;
+    integer overruns;
+    post_edge = bnd_edge + offset;
+    words     = dp_words;
+    latency   = post_edge - (take_edge + words + 2);
+    bnds      = mdl_bnds;
+    takes     = mdl_takes;
+    overruns  = mdl_overruns;
+    if (latency < 1) tb_fail("last_post_setup");
+    tb_gnt_force = 1;
+    if (by_latency) begin
+      // Grant low for the first word's columns take_edge+3 .. take_edge+2+latency.
+      while (tb_edge < take_edge + 2 + latency) tb_tick();
+      tb_gnt_force = 2;
+    end else begin
+      tb_gnt_force = 2;
+      while (dp_posted < words - 1) tb_tick();
+      tb_gnt_force = 1;
+      while (tb_edge < post_edge - 1) tb_tick();
+      tb_gnt_force = 2;
+    end
+    while (tb_edge < bnd_edge - 1) tb_tick();
+    burst_base = tb_addr_field(tb_below(ADDR_SPACE));
+    avg_base   = tb_addr_field(tb_below(ADDR_SPACE));
+    while (tb_edge < bnd_edge && tb_edge < post_edge) tb_tick();
+    if (offset > 0) begin
+      // The boundary has passed; the last word is still to be posted at post_edge.
+      while (tb_edge < post_edge) tb_tick();
+    end
+    tb_gnt_force = 0;
+    while (tb_edge < bnd_edge) tb_tick();
+    if (dp_last_post_edge != post_edge || mdl_bnds != bnds + 1) begin
+      $display("ERROR: last post at edge %0d and %0d boundaries, planned at %0d and one at %0d",
+               dp_last_post_edge, mdl_bnds - bnds, post_edge, bnd_edge);
+      tb_fail("last_post_schedule");
+    end
+    // The model says what the specification makes of the boundary; the scoreboard holds the
+    // block to it. Here the round checks that it met the case it was built for.
+    if (offset > 0 && !(mdl_bnd_overran && mdl_overruns == overruns + 1)) tb_fail("no_overrun");
+    if (offset <= 0 && (mdl_bnd_overran || mdl_takes != takes + 1)) tb_fail("no_snapshot");
+    if (offset == 0 && !mdl_bnd_last_post) tb_fail("not_at_last_post");
+    if (offset < 0) cov_lp_after = cov_lp_after + 1;
+    else if (offset > 0) cov_lp_before = cov_lp_before + 1;
+  endtask
+
+  // A boundary in the clock of a dump's last post, with the grant latency that puts it there,
+  // and one clock either side; timer and strobe; burst and averaged dumps; then the next dump.
+  task automatic run_cb_last_post();
+    integer len;
+    integer round;
+    integer combo;
+    integer take_edge;
+    integer bnd_edge;
+    integer offset;
+    integer done_mask [0:1];
+    reg     strobe;
+    len = 2 * NUM_CH + 12;
+    u_sink.set_knobs(1'b1, 100, 0, 0);
+    tb_set_config(len, 2);
+    tb_events_random(1, 3, 1, 4);
+    tb_enable_on();
+    for (round = 0; round < 2; round = round + 1) begin
+      strobe       = (round == 1);
+      done_mask[0] = 0;
+      done_mask[1] = 0;
+      if (strobe) begin
+        intv_len = 24'd0;
+        tb_wait_bnds(1);
+        tb_wait_idle();
+      end
+      // Each of 6 cases (offset -1, 0, +1, by latency or by the last word) for a dump without
+      // and with averages; with N = 2 the two kinds alternate.
+      while (done_mask[0] != 63 || done_mask[1] != 63) begin
+        // A boundary of the last round that took its snapshot starts this round's dump.
+        if (strobe && !(dp_active && mdl_last_take_edge == tb_edge)) begin
+          tb_wait_idle();
+          st_at   = tb_edge + 4;
+          st_mode = ST_AT;
+        end
+        while (!(dp_active && mdl_last_take_edge == tb_edge)) tb_tick();
+        take_edge = tb_edge;
+        // An overrun keeps the kind of the next dump; once a kind is done, a boundary after the
+        // last post moves on to the other.
+        combo     = 0;
+        while (combo < 6 && ((done_mask[dp_avg] >> combo) & 1) == 1) combo = combo + 1;
+        if (combo == 6) combo = 0;
+        done_mask[dp_avg] = done_mask[dp_avg] | (1 << combo);
+        offset            = (combo % 3) - 1;
+        if (strobe) begin
+          // The strobe goes where the planned last post and the offset put the boundary.
+          bnd_edge = take_edge + dp_words + 2 + 1 + tb_below(4) - offset;
+          st_at    = bnd_edge - 1;
+        end else begin
+          bnd_edge = mdl_due;
+        end
+        $display(
+            "INFO: %s dump of %0d words taken at edge %0d: next boundary %0d, last post %0d, %s",
+            strobe ? "strobe" : "timer", dp_words, take_edge, bnd_edge, bnd_edge + offset,
+            (combo < 3) ? "first-word grant latency" : "last word held");
+        tb_last_post_round(take_edge, bnd_edge, offset, combo < 3);
+      end
+      tb_wait_idle();
+    end
+    st_mode = ST_OFF;
+    enable  = 1'b0;
+    tb_end_check();
+    tb_require(cov_take_lastpost, "take_at_last_post");
+    tb_require(cov_take_lastpost_avg, "take_at_last_post_of_averaged_dump");
+    tb_require(cov_lp_before, "overrun_one_clock_before_last_post");
+    tb_require(cov_lp_after, "boundary_one_clock_after_last_post");
+    tb_require(cov_strobe_bnd, "strobe_boundary");
+    tb_require(cov_timer_bnd, "timer_boundary");
   endtask
 
   task automatic run_cb_reset();
@@ -1904,34 +2049,39 @@ module tb_fast_counter_bank;
     for (slot = 0; slot <= 16; slot = slot + 1) cov_n_done[slot] = 0;
     for (slot = 0; slot < 4; slot = slot + 1) cov_bank[slot] = 0;
     for (slot = 0; slot < 3; slot = slot + 1) cov_gnt_delay[slot] = 0;
-    cov_avg_len_0     = 0;
-    cov_avg_len_high  = 0;
-    cov_dump_avg      = 0;
-    cov_dump_burst    = 0;
-    cov_wrap          = 0;
-    cov_overlap       = 0;
-    cov_strobe_bnd    = 0;
-    cov_timer_bnd     = 0;
-    cov_to_strobe     = 0;
-    cov_to_timer      = 0;
-    cov_strobe_ee     = 0;
-    cov_strobe_off    = 0;
-    cov_fall_interval = 0;
-    cov_fall_dump     = 0;
-    cov_fall_bnd      = 0;
-    cov_fall_period   = 0;
-    cov_one_low       = 0;
-    cov_ovr_first     = 0;
-    cov_ovr_middle    = 0;
-    cov_ovr_last      = 0;
-    cov_ovr_lastpost  = 0;
-    cov_partial       = 0;
-    cov_ovr_sat       = 0;
-    cov_len_change    = 0;
-    cov_rst_interval  = 0;
-    cov_rst_dump      = 0;
-    cov_rst_waiting   = 0;
-    cov_rst_short     = 0;
+    cov_avg_len_0         = 0;
+    cov_avg_len_high      = 0;
+    cov_dump_avg          = 0;
+    cov_dump_burst        = 0;
+    cov_wrap              = 0;
+    cov_overlap           = 0;
+    cov_strobe_bnd        = 0;
+    cov_timer_bnd         = 0;
+    cov_to_strobe         = 0;
+    cov_to_timer          = 0;
+    cov_strobe_ee         = 0;
+    cov_strobe_off        = 0;
+    cov_fall_interval     = 0;
+    cov_fall_dump         = 0;
+    cov_fall_bnd          = 0;
+    cov_fall_period       = 0;
+    cov_one_low           = 0;
+    cov_ovr_first         = 0;
+    cov_ovr_middle        = 0;
+    cov_ovr_last          = 0;
+    cov_take_lastpost     = 0;
+    cov_take_lastpost_avg = 0;
+    cov_lp_before         = 0;
+    cov_lp_after          = 0;
+    mdl_bnd_last_post     = 1'b0;
+    mdl_bnd_overran       = 1'b0;
+    cov_partial           = 0;
+    cov_ovr_sat           = 0;
+    cov_len_change        = 0;
+    cov_rst_interval      = 0;
+    cov_rst_dump          = 0;
+    cov_rst_waiting       = 0;
+    cov_rst_short         = 0;
     tb_flush();
     tb_cycle_limit = 100000;
     if (!$value$plusargs("test=%s", tb_test)) begin
@@ -1985,6 +2135,9 @@ module tb_fast_counter_bank;
     end else if (tb_test == "cb_random" || tb_test == "cb_xinit") begin
       tb_seed        = 35;
       tb_cycle_limit = 200000;
+    end else if (tb_test == "cb_last_post") begin
+      tb_seed        = 37;
+      tb_cycle_limit = 40000 + 600 * NUM_CH;
     end else if (tb_test == "cb_perf") begin
       tb_seed        = 36;
       tb_cycle_limit = 20000 + 100 * NUM_CH;
@@ -2020,6 +2173,7 @@ module tb_fast_counter_bank;
     else if (tb_test == "cb_reset") run_cb_reset();
     else if (tb_test == "cb_random" || tb_test == "cb_xinit") run_cb_random();
     else if (tb_test == "cb_perf") run_cb_perf();
+    else if (tb_test == "cb_last_post") run_cb_last_post();
     else tb_fail("unknown_test");
     if (!tb_finished) begin
       tb_finished = 1'b1;
