@@ -827,7 +827,7 @@ harness                    proves
                            sequence number, the write addresses, request and payload held
                            until grant, ``overrun_count`` steps and saturation, the dump time
                            with grant every cycle
-``cb_formal_interval``     ``cb_interval`` from reset, every input free, lengths 0 to 7,
-                           against the harness's own interval state from `Intervals`_,
-                           `Enable`_ and the sequence and period rules
+``cb_formal_interval``     ``cb_interval`` from reset, every input free, lengths 0 to 7: run,
+                           boundary timing for timer and strobe, sequence number,
+                           ``iv_first`` and ``iv_last`` against N
 =========================  ===================================================================
