@@ -755,6 +755,8 @@ checker (bound)            properties
                            *Order*: each delivered beat's ``count_last`` and ``count_tag``
                            equal those of the oldest beat inside, and ``count_error`` is high
                            exactly when that beat's mode was 3 (then value and step are 0).
+                           *Value*: each delivered beat's ``count_value`` and ``count_step``
+                           are those of the decode tables for its code, mode and rule.
                            *Ready*: after the first edge out of reset, ``code_ready`` is high
                            exactly when fewer than three beats are inside. *No bubble*:
                            ``count_valid`` low means the block is empty or its only beat was
@@ -767,4 +769,27 @@ checker (bound)            properties
                            ``fx_pair_s1`` and ``fx_msl_s1`` with ``fx_valid_s1`` form a row
                            of the decode tables (``fx_msl_s1 >= w``) unless
                            ``fx_error_s1``; ``count_step`` never above 10
+=========================  ===================================================================
+
+Formal
+------
+
+``make formal`` proves, with SymbiYosys (abc pdr, unbounded) from reset with every input
+free, the same properties as immediate assertions; the asynchronous reset is modelled as
+synchronous, and each harness has a cover task that shows its properties are not vacuous.
+
+=========================  ===================================================================
+harness                    properties
+=========================  ===================================================================
+``fx_formal_top``          ``TAG_W`` = 2; one beat picked at random is followed from its
+                           acceptance to its delivery: beats out equal beats in minus the
+                           beats held (no loss, no duplicate, order kept); ``count_valid``
+                           and every ``count_*`` output hold while stalled; ``code_ready``
+                           comes from a flop; a reserved-mode beat gives value 0, step 0 and
+                           the error flag; every output is 0 in reset
+``fx_formal_value``        the picked beat's value and step against the decode tables, typed
+                           into the harness as base, step and mantissa width per
+                           characteristic, under both rules
+``wp_formal_slice``        the shared stream slice (``formal/common/``): no beat lost,
+                           duplicated or reordered; ``in_ready`` from a flop
 =========================  ===================================================================

@@ -14,14 +14,18 @@ module wp_slice_checker #(
     input logic [WIDTH-1:0] out_data
 );
   // Beats taken less beats delivered; three bits so that an overfull slice shows as 3 or more.
-  logic [2:0] sk_occ_q;
-  logic       sk_take;
-  logic       sk_leave;
+  logic [      2:0] sk_occ_q;
+  logic             sk_take;
+  logic             sk_leave;
   // Set by a reset, cleared at each edge: a reset pulse between two edges, which no edge sees
   // in rst_n, still empties the slice and ends every check that spans it; and in_ready rises
   // only at the first edge after release.
-  logic       sk_rst_hit_q;
-  logic       sk_off;
+  logic             sk_rst_hit_q;
+  logic             sk_off;
+  // Data of the beats held, oldest at sk_rd_q: the order, no-loss and no-repeat reference.
+  logic [WIDTH-1:0] sk_held_q    [0:3];
+  logic [      1:0] sk_rd_q;
+  logic [      1:0] sk_wr_q;
 
   assign sk_take  = in_valid && in_ready;
   assign sk_leave = out_valid && out_ready;
@@ -45,6 +49,21 @@ module wp_slice_checker #(
   end
 
   assign sk_off = !rst_n || sk_rst_hit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sk_rd_q <= 2'd0;
+      sk_wr_q <= 2'd0;
+    end else begin
+      if (sk_take) sk_wr_q <= sk_wr_q + 2'd1;
+      if (sk_leave) sk_rd_q <= sk_rd_q + 2'd1;
+    end
+  end
+
+  // Entries are read only below the occupancy, so they need no reset.
+  always @(posedge clk) begin
+    if (rst_n && sk_take) sk_held_q[sk_wr_q] <= in_data;
+  end
 
   a_reset_values :
   assert property (@(posedge clk) !rst_n |-> !in_ready && !out_valid && out_data == '0)
@@ -83,5 +102,14 @@ module wp_slice_checker #(
   a_valid_when_held :
   assert property (@(posedge clk) disable iff (sk_off) out_valid == (sk_occ_q != 3'd0))
   else $error("wp_slice_checker: a_valid_when_held: out_valid disagrees with the beats held");
+
+  a_order :
+  assert property (@(posedge clk) disable iff (sk_off) sk_leave |-> out_data == sk_held_q[sk_rd_q])
+  else $error("wp_slice_checker: a_order: a beat left out of order, lost, repeated or changed");
+
+  // in_ready rises only at the first edge after release, so it is sampled low there.
+  a_ready_after_release :
+  assert property (@(posedge clk) rst_n && sk_rst_hit_q |-> !in_ready)
+  else $error("wp_slice_checker: a_ready_after_release: in_ready high at the first edge");
 
 endmodule

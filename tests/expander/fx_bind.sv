@@ -12,6 +12,7 @@ bind fast_expander fx_port_checker #(
     .code_mode  (code_mode),
     .code_last  (code_last),
     .code_tag   (code_tag),
+    .rule_mid   (rule_mid),
     .count_valid(count_valid),
     .count_ready(count_ready),
     .count_value(count_value),

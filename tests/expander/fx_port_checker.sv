@@ -1,7 +1,8 @@
 // fx_port_checker.sv: bound checker for the fast_expander ports, written from the specification
-// ("Flow control and ordering", "Reset", "Checkers"). It counts beats in and out from the ports
-// alone and keeps last, tag and mode of the beats inside. The sender's hold rule is reported with
-// $warning and counted, never assumed: the block must take whatever is on the port at its edge.
+// ("Flow control and ordering", "Reset", "Decode of every code", "Checkers"). It counts beats in
+// and out from the ports alone and keeps last, tag, mode and the tables' value and step of the
+// beats inside. The sender's hold rule is reported with $warning and counted, never assumed: the
+// block must take whatever is on the port at its edge.
 module fx_port_checker #(
     parameter integer TAG_W = 8
 ) (
@@ -15,6 +16,7 @@ module fx_port_checker #(
     input logic [      1:0] code_mode,
     input logic             code_last,
     input logic [TAG_W-1:0] code_tag,
+    input logic             rule_mid,
     input logic             count_valid,
     input logic             count_ready,
     input logic [     15:0] count_value,
@@ -30,6 +32,75 @@ module fx_port_checker #(
   localparam integer INFO_W = TAG_W + 2;
   localparam integer CNT_W = 32;
 
+  // {base, step, mantissa width} of a code, from the specification's decode tables, typed in
+  // again here (the formal harness fx_formal_value has the same table).
+  function automatic [23:0] pc_row;
+    input [1:0] mode;
+    input [7:0] code;
+    begin
+      case (mode)
+        2'd0: begin
+          if (code >= 8'hC0) pc_row = {16'd8192, 4'd7, 4'd6};
+          else if (code >= 8'hA0) pc_row = {16'd4096, 4'd7, 4'd5};
+          else if (code >= 8'h80) pc_row = {16'd2048, 4'd6, 4'd5};
+          else if (code >= 8'h60) pc_row = {16'd1024, 4'd5, 4'd5};
+          else if (code >= 8'h50) pc_row = {16'd512, 4'd5, 4'd4};
+          else if (code >= 8'h40) pc_row = {16'd256, 4'd4, 4'd4};
+          else if (code >= 8'h30) pc_row = {16'd128, 4'd3, 4'd4};
+          else if (code >= 8'h20) pc_row = {16'd64, 4'd2, 4'd4};
+          else if (code >= 8'h18) pc_row = {16'd32, 4'd2, 4'd3};
+          else if (code >= 8'h10) pc_row = {16'd16, 4'd1, 4'd3};
+          else if (code >= 8'h08) pc_row = {16'd8, 4'd0, 4'd3};
+          else pc_row = {16'd0, 4'd0, 4'd3};
+        end
+        2'd1: begin
+          if (code >= 8'hE0) pc_row = {16'd32768, 4'd10, 4'd5};
+          else if (code >= 8'hC0) pc_row = {16'd16384, 4'd9, 4'd5};
+          else if (code >= 8'hA0) pc_row = {16'd8192, 4'd8, 4'd5};
+          else if (code >= 8'h80) pc_row = {16'd4096, 4'd7, 4'd5};
+          else if (code >= 8'h70) pc_row = {16'd2048, 4'd7, 4'd4};
+          else if (code >= 8'h60) pc_row = {16'd1024, 4'd6, 4'd4};
+          else if (code >= 8'h50) pc_row = {16'd512, 4'd5, 4'd4};
+          else if (code >= 8'h40) pc_row = {16'd256, 4'd4, 4'd4};
+          else if (code >= 8'h30) pc_row = {16'd128, 4'd3, 4'd4};
+          else if (code >= 8'h20) pc_row = {16'd64, 4'd2, 4'd4};
+          else if (code >= 8'h18) pc_row = {16'd32, 4'd2, 4'd3};
+          else if (code >= 8'h10) pc_row = {16'd16, 4'd1, 4'd3};
+          else if (code >= 8'h08) pc_row = {16'd8, 4'd0, 4'd3};
+          else pc_row = {16'd0, 4'd0, 4'd3};
+        end
+        2'd2: begin
+          if (code >= 8'hE0) pc_row = {16'd16384, 4'd9, 4'd5};
+          else if (code >= 8'hC0) pc_row = {16'd8192, 4'd8, 4'd5};
+          else if (code >= 8'hA0) pc_row = {16'd4096, 4'd7, 4'd5};
+          else if (code >= 8'h80) pc_row = {16'd2048, 4'd6, 4'd5};
+          else if (code >= 8'h60) pc_row = {16'd1024, 4'd5, 4'd5};
+          else if (code >= 8'h40) pc_row = {16'd512, 4'd4, 4'd5};
+          else if (code >= 8'h20) pc_row = {16'd256, 4'd3, 4'd5};
+          else pc_row = {16'd0, 4'd3, 4'd5};
+        end
+        default: pc_row = {16'd0, 4'd0, 4'd0};
+      endcase
+    end
+  endfunction
+
+  // Expected {value, step}: the mantissa is the low w bits of the code.
+  function automatic [19:0] pc_expect;
+    input [1:0] mode;
+    input [7:0] code;
+    input mid;
+    reg [23:0] row;
+    reg [15:0] mant;
+    reg [15:0] half;
+    begin
+      row  = pc_row(mode, code);
+      mant = {8'd0, code} & ((16'd1 << row[3:0]) - 16'd1);
+      half = (mid && row[7:4] != 4'd0) ? (16'd1 << (row[7:4] - 4'd1)) : 16'd0;
+      if (mode == 2'd3) pc_expect = 20'd0;
+      else pc_expect = {row[23:8] + (mant << row[7:4]) + half, row[7:4]};
+    end
+  endfunction
+
   logic                pc_take;
   logic                pc_give;
   // Beats accepted less beats delivered since reset; wide enough to show an overflow.
@@ -39,6 +110,8 @@ module fx_port_checker #(
   logic [         1:0] pc_rd_q;
   logic [         1:0] pc_wr_q;
   logic [  INFO_W-1:0] pc_oldest;
+  // {value, step} the decode tables give each beat inside, oldest at pc_rd_q.
+  logic [        19:0] pc_expect_q             [0:ORDER_DEPTH-1];
   logic                pc_take_prev_q;
   // High from the first edge after the internal reset releases: code_ready is judged from there.
   logic                pc_armed_q;
@@ -79,6 +152,7 @@ module fx_port_checker #(
   // Order entries are read only below pc_inside_q, so they need no reset.
   always @(posedge clk) begin
     if (rs_rst_n && pc_take) pc_info_q[pc_wr_q] <= {code_last, code_mode == MODE_RSVD, code_tag};
+    if (rs_rst_n && pc_take) pc_expect_q[pc_wr_q] <= pc_expect(code_mode, code_byte, rule_mid);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -124,6 +198,11 @@ module fx_port_checker #(
       count_last == pc_oldest[INFO_W-1] && count_tag == pc_oldest[TAG_W-1:0] &&
       count_error == pc_oldest[TAG_W])
   else $error("fx_port_checker: a_order: last, tag or error differ from the oldest beat inside");
+
+  a_value :
+  assert property (@(posedge clk) disable iff (pc_off) pc_give |->
+      {count_value, count_step} == pc_expect_q[pc_rd_q])
+  else $error("fx_port_checker: a_value: value or step differ from the decode tables");
 
   a_reserved_zero :
   assert property (@(posedge clk) disable iff (pc_off) pc_give && count_error |->

@@ -35,3 +35,5 @@ COVER_expander := $(FX_T)/fx_cover.sv $(FX_T)/fx_cover_bind.sv
 GLS_TESTS_expander  := fx_gls_reset fx_corners fx_reset
 # The flattened netlist has lost TAG_W, which the testbenches set.
 GLS_PARAMS_expander := TAG_W:code_tag
+# Deliberate one-line RTL faults (test bugs, applied to a copy) and their eqy configurations.
+MUTANTS_expander := $(FX_T)/mutants/mutants.tsv
