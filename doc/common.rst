@@ -6,7 +6,7 @@ The small modules in ``rtl/common/`` that every word-pack block may use. Each
 block's file list names the ones it needs; no wrapper includes a block's files.
 All run on the block's one clock ``clk``. Prefixes: ``rs_`` (reset
 synchronizer), ``sb_`` (bit synchronizer), ``ss_`` (stream slice), ``rm_``
-(RAM).
+(RAM), ``rz_`` (randomizer), ``dz_`` (derandomizer).
 
 =====================  ===========================================================
 module                 job
@@ -15,6 +15,9 @@ module                 job
 ``wp_sync_bit``        two-flop synchronizer for independent single bits
 ``wp_stream_slice``    valid/ready register slice, a two-entry skid buffer
 ``wp_ram_1r1w``        RAM wrapper, one synchronous write and one synchronous read port
+``wp_ram_1p``          RAM wrapper, one port (read or write per clock), SRAM macro in layout
+``wp_randomizer``      RNRZ-L randomizer of IRIG 106 Chapter 4 (1 + x^14 + x^15)
+``wp_derandomizer``    its self-synchronizing derandomizer
 =====================  ===========================================================
 
 wp_reset_sync
@@ -106,6 +109,113 @@ Parameters ``ADDR_W`` (default 4), ``DATA_W`` (default 16), ``DEPTH``
 It is a behavioural model built as flops at the sizes word-pack uses (the
 flow maps nothing to macros); a memory macro would replace it here alone.
 
+wp_ram_1p
+=========
+
+Parameters ``ADDR_W`` (default 10), ``DATA_W`` (default 16). Ports: in
+``clk``, ``en``, ``wr``, ``addr[ADDR_W-1:0]``, ``wr_data[DATA_W-1:0]``; out
+``rd_data[DATA_W-1:0]``.
+
+* One access per clock, at the edge where ``en`` is high: a write of
+  ``wr_data`` at ``addr`` when ``wr`` is high, else a read.
+* Read: ``rd_data`` takes the word at ``addr`` at the read's edge, so it is
+  valid in the clock after the access, and holds until the next read; a
+  write leaves it unchanged.
+* Neither the contents nor ``rd_data`` are reset: a block reads a word only
+  after writing it.
+
+::
+
+   edge        E0   E1   E2   E3   E4
+   en          1    1    1    0    0
+   wr          1    0    1    .    .
+   addr        A    A    B    .    .
+   wr_data     D    .    F    .    .
+   rd_data     ?    ?    D    D    D     read at E1, held through the write at E2
+
+Two builds of one module. With the macro define ``WP_RAM_1P_MACRO`` set and
+``ADDR_W`` = 10, ``DATA_W`` = 16, the wrapper instantiates the IHP SG13G2
+SRAM macro ``RM_IHPSG13_1P_1024x16_c2_bm_bist``: memory enable ``en``, write
+enable ``wr``, read enable the complement of ``wr`` (no write-through), every
+bit-mask bit 1, ``A_DLY`` 1 (the macro's recommended setting), and every BIST
+input 0 with ``A_BIST_EN`` low. Otherwise (any other size, or no define, as
+in lint, elaboration and RTL simulation) it is a behavioural model of the same
+behaviour, built as flops by synthesis. The flow of a block that uses the
+macro sets the define; its gate-level test uses the kit's Verilog model of
+the macro.
+
+wp_randomizer and wp_derandomizer
+=================================
+
+The randomized NRZ-L (RNRZ-L) code of *IRIG 106 Telemetry Standards*, Chapter
+4 ("Pulse Code Modulation Standards"): the bit stream is scrambled by a
+15-stage shift register with the polynomial 1 + x^14 + x^15 before it goes on
+the line as NRZ-L, so that long runs of equal bits become rare and a bit
+synchronizer keeps its transitions. The receiver's register is fed with the
+received bits, so it needs no start state and no alignment: it
+synchronizes itself.
+
+Ports of both (no parameters): in ``clk``, ``rst_n``, ``restart``,
+``bit_en``, ``bit_in``; out ``bit_out``.
+
+=============  ===========================================================
+port           meaning
+=============  ===========================================================
+``restart``    synchronous: at an edge where it is high the register loads
+               the start state; wins over ``bit_en`` at the same edge (that
+               bit is not shifted in)
+``bit_en``     one clock per bit: at that edge ``bit_in`` is taken and the
+               register advances by one stage
+``bit_in``     the bit to randomize (randomizer) or the received bit
+               (derandomizer), valid with ``bit_en``
+``bit_out``    ``bit_in`` XOR stage 14 XOR stage 15: combinational from
+               ``bit_in`` and the register, valid in the ``bit_en`` clock;
+               the caller registers it
+=============  ===========================================================
+
+The register holds stages 1 to 15; stage 1 takes the new bit at each
+``bit_en`` edge and stage k takes stage k - 1. With ``s14`` and ``s15`` the
+stages as they stand in the clock of bit k::
+
+   randomizer     y(k) = x(k) XOR s14 XOR s15,   stage 1 := y(k)   (its output)
+   derandomizer   x(k) = y(k) XOR s14 XOR s15,   stage 1 := y(k)   (its input)
+
+so s14 and s15 hold y(k-14) and y(k-15) in both, and the derandomizer
+returns x(k) = y(k) XOR y(k-14) XOR y(k-15), the randomizer's input.
+
+**Start state: every stage 1**, loaded by reset and by ``restart``. All ones
+and not all zeros: the randomizer in the all-zero state with zeros coming in
+would send zeros, the run the code exists to break. The derandomizer starts
+from the same state, so a stream randomized from a restart is recovered from
+its first bit when both restart together. From any other state (a receiver
+that starts in the middle of a stream) its output is right from the 16th bit
+on: by then all 15 stages hold received bits. Until then a bit may be wrong
+(at most the first 15).
+
+A bit error on the line comes out of the derandomizer three times: at that
+bit and 14 and 15 bits later.
+
+Worked example, from the start state, by hand from the equation. Input x =
+32 zeros. For k = 0 to 13, s14 and s15 are both still start-state ones, so
+y = 0 XOR 1 XOR 1 = 0. At k = 14, s14 = y(0) = 0 and s15 is the last start
+one: y(14) = 1. From then on y(k) = y(k-14) XOR y(k-15) for zero input: 0
+until k = 28 (y(14) XOR y(13) = 1) and k = 29 (y(15) XOR y(14) = 1)::
+
+   k        0 .. 7    8 .. 15   16 .. 23  24 .. 31
+   x(k)     00000000  00000000  00000000  00000000
+   y(k)     00000000  00000010  00000000  00001100
+
+The derandomizer fed with that y from its start state gives back 32 zeros.
+With ones coming in from the start state the randomizer sends ones
+(1 XOR 1 XOR 1 = 1, and the register stays all ones): the all-ones input is a
+fixed point of the start state, and a stream whose first bits are a long run
+of ones is not scrambled until a zero arrives.
+
+Timing: ``bit_out`` is valid in the clock where ``bit_en`` is high and depends
+combinationally on ``bit_in``; one XOR of three inputs. No output is from a
+flop: the units sit inside a block, whose own register drives its port.
+The formatter (code 6, RNRZ-L) and the frame synchronizer (code 6) use them.
+
 Verification
 ============
 
@@ -119,6 +229,16 @@ test                      what it does
                           random phase seen after two or three edges; reset clears both flops
 ``wp_ram_rw``             random writes and reads against an array model, read-first on a
                           same-address read and write, ``rd_data`` held without ``rd_en``
+``wp_ram_1p_rw``          ``wp_ram_1p`` (behavioural model) at ``ADDR_W`` 3 and 10: random reads
+                          and writes against an array model, ``rd_data`` held through writes and
+                          idle clocks; also from random initial state
+``wp_rand_example``       the worked example of ``wp_randomizer`` (32 zeros from the start
+                          state) through both units; all ones from the start state stay all ones
+``wp_rand_stream``        40,000 random bits with ``bit_en`` gaps, restarts of both units (some
+                          in a ``bit_en`` clock), of the derandomizer alone, resets, single line
+                          errors: both outputs against a model of the register, round trip,
+                          each line error seen at k, k + 14, k + 15; also from random state
+``wp_derand_sync``        the derandomizer from any state: right from the 16th bit on
 ========================  ==================================================================
 
 A bound checker on ``wp_stream_slice`` asserts the stream rules on both sides
