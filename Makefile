@@ -470,8 +470,10 @@ $(GLS_RUNS): run-gls/%: $$(call gls_dir,$$*)/built
 gls: $(addprefix gls/,$(GLS_BLOCKS))
 	$(call not_run,gls,$(GLS_BLOCKS),no GLS_TESTS_ registered)
 
-# The closing line counts the runs; only failures outside KNOWN_FAIL (as gls:<test>) fail it.
+# The closing line counts the runs; only failures outside KNOWN_FAIL (as gls:<test>) fail it. A
+# block without GLS_TESTS_<block> fails here, so make pnr never passes with no gate-level test.
 $(addprefix gls/,$(BLOCKS)): gls/%: $$(addprefix run-gls/,$$(GLS_TESTS_$$*))
+	@test -n "$(strip $(GLS_TESTS_$*))" || { echo "gls $*: no GLS_TESTS_$* registered"; exit 1; }
 	@pass=0; fail=0; known=; bad=; \
 	for test in $(GLS_TESTS_$*); do \
 	  if grep -qx "PASS gls:$$test" $(LOGS)/gls.$$test.res 2>/dev/null; then \
