@@ -1,0 +1,590 @@
+==============================================
+PCM bit synchronizer block: specification
+==============================================
+
+The ground side's bit synchronizer for playback of the instrument's
+telemetry. It takes the raw line level (one wire, asynchronous to ``clk``),
+recovers the bit timing with a second-order digital phase-locked loop,
+decides each bit by integrating over its cell, decodes the line code and
+hands on NRZ-L bits: as a strobe with its bit, and as a regenerated bit clock
+and data that ``pcm_frame_sync`` takes on its ``pcm_clk`` and ``pcm_data``
+inputs. Seven line codes: NRZ-L, NRZ-M, NRZ-S, Bi-phase-L, Bi-phase-M,
+Bi-phase-S and RNRZ-L. The block stands alone.
+
+Sources: IRIG 106 (*Telemetry Standards*), chapter "Pulse Code Modulation
+Standards": the line-code definitions, and the RNRZ-L randomizer (15 stages,
+1 + x^14 + x^15), decoded here by the shared derandomizer (*Shared wrappers:
+specification*, section "wp_randomizer and wp_derandomizer").
+
+.. contents::
+   :local:
+   :depth: 1
+
+Block diagram
+=============
+
+::
+
+    line_in (asynchronous)                  restart, cfg_*
+        |                                       |
+   +----v-----------------------------+   +-----v----------------------------+
+   | bs_line_in  wp_sync_bit,         |   | bs_config  sampled at each       |
+   |  3-sample majority, transitions  |   |  lk_restart: code, clamped inc,  |
+   +----+------------------+----------+   |  gains, lock settings            |
+        | li_level         | li_edge      +-----+----------------------------+
+        |        +---------v----------------+   | cf_* (to every unit)
+        |        | bs_loop_filter  phase    |<--+
+        |        |  detector (fold), P and  |
+        |        |  I shifts, clamped f     |------------------+ lf_tr_valid,
+        |        +---+----------+-----------+                  | lf_tr_inphase,
+        |            | lf_pcorr | lf_freq                      | lf_tr_mid
+        |        +---v----------v-----------+                  |
+        |        | bs_nco  32-bit phase,    |<-- lk_flip       |
+        |        |  wrap and mid events     |                  |
+        |        +---+----------------------+                  |
+        |            | nc_phase (to the loop filter),          |
+        |            | nc_wrap, nc_mid                         |
+   +----v------------v----------------+   +--------------------v-------------+
+   | bs_integrate  integrate and dump |   | bs_lock  window of transitions,  |
+   |  per cell / per half cell        |   |  in-phase count, half-bit check, |
+   +----+-----------------------------+   |  dropout, lock state, losses,    |
+        | id_valid, id_level, id_soft,    |  acquisition restart             |
+        | id_head, id_mid                 +----+-----------------------------+
+   +----v-----------------------------+        | lk_restart, lk_flip,
+   | bs_decoder  NRZ-M/S, Bi-phase    |        v stat_lock, stat_lock_losses
+   |  L/M/S, wp_derandomizer (RNRZ-L),|
+   |  output registers, bit clock     |
+   +----+-----------------------------+
+        v
+   out_strobe, out_bit, out_clk, out_data        stat_freq_offset (lf_freq)
+
+   wp_reset_sync (rtl/common): rst_n asserts asynchronously, releases after two clk edges
+
+======================  ==============================================================
+unit                    job
+======================  ==============================================================
+``pcm_bit_sync``        top level: ports, instances and wiring only
+``bs_config``           the sampled configuration: clamps, the code class, the integral
+                        shift extended by the increment's leading zeros, the clamp limit
+``bs_line_in``          line synchronizer (``wp_sync_bit``), 3-sample majority filter,
+                        transition detector
+``bs_loop_filter``      phase detector (the NCO phase at each transition, folded onto the
+                        half bit for Bi-phase), proportional and integral terms as
+                        shifts, the frequency term and its clamp, the in-phase and
+                        half-bit class flags for the lock detector
+``bs_nco``              32-bit phase accumulator, its step (increment plus frequency
+                        term), the cell (wrap) and mid-cell events, the half-bit flip
+``bs_integrate``        integrate-and-dump sums over each cell, or each half cell for
+                        Bi-phase; the cell decisions (NRZ level, Bi-phase-L bit,
+                        Bi-phase first-half level)
+``bs_decoder``          line-code decode, the derandomizer for RNRZ-L, the bit strobe and
+                        bit, the regenerated bit clock and data
+``bs_lock``             lock detector, half-bit ambiguity check, dropout timer, lock
+                        losses counter, acquisition restart and configuration sampling
+``wp_reset_sync``       reset synchronizer wrapper (shared)
+``wp_sync_bit``         two-flop synchronizer wrapper (shared)
+``wp_derandomizer``     IRIG 106 derandomizer, 15 stages (shared)
+======================  ==============================================================
+
+Top-level ports
+===============
+
+One clock ``clk`` (50 MHz, f_clk below). ``line_in`` is asynchronous; every
+other input is synchronous to ``clk``. Every output comes straight from a flop
+and has a reset value.
+
+==========================  ====  =====  =====  ==============================================
+port                        dir   width  reset  meaning
+==========================  ====  =====  =====  ==============================================
+``clk``                     in    1      --     the only clock
+``rst_n``                   in    1      --     active-low reset, asynchronous assert
+``line_in``                 in    1      --     line level, asynchronous
+``restart``                 in    1      --     high: restart acquisition and sample the
+                                                configuration (level, each clock)
+``cfg_line_code``           in    3      --     line code: 0 NRZ-L, 1 NRZ-M, 2 NRZ-S,
+                                                3 Bi-phase-L, 4 Bi-phase-M, 5 Bi-phase-S,
+                                                6 RNRZ-L; 7 is reserved and read as NRZ-L
+``cfg_nco_inc``             in    32     --     nominal bit rate as NCO increment:
+                                                rate = f_clk x inc / 2^32
+``cfg_kp_shift``            in    4      --     proportional gain Kp = 2^-kp_shift
+``cfg_ki_shift``            in    4      --     integral gain, relative to the bit rate
+``cfg_lock_window``         in    2      --     lock window W = 16 x 2^v transitions
+``cfg_lock_count``          in    8      --     in-phase transitions of a window that give
+                                                lock
+``cfg_unlock_count``        in    8      --     in lock: fewer in-phase transitions than this
+                                                in a window lose lock
+``cfg_dropout_bits``        in    8      --     bit times without a transition that lose
+                                                lock (0 means 256)
+``out_strobe``              out   1      0      one-clock pulse: a bit is decided
+``out_bit``                 out   1      0      the decided NRZ-L bit, loaded with each
+                                                ``out_strobe``
+``out_clk``                 out   1      0      regenerated bit clock: falls when
+                                                ``out_data`` changes, rises mid-bit
+``out_data``                out   1      0      regenerated data, the same bits as
+                                                ``out_bit``
+``stat_lock``               out   1      0      the lock detector's verdict
+``stat_lock_losses``        out   16     0      losses of lock, saturating
+``stat_freq_offset``        out   32     0      the loop's frequency term, signed, in NCO
+                                                increment units
+==========================  ====  =====  =====  ==============================================
+
+``out_strobe`` and ``out_clk`` run at the NCO's rate whether the loop is
+locked or not: the bits are meaningful while ``stat_lock`` is 1 (and the
+``stat_lock`` flag rises only after a full window of well-timed
+transitions, so the bits just before it are normally good too). The measured
+rate is f_clk x (inc + ``stat_freq_offset``) / 2^32; the fractional offset of
+the line from the programmed rate is ``stat_freq_offset`` / inc, positive for a
+faster line.
+
+Configuration
+=============
+
+Every ``cfg_*`` field is taken into the block's own registers in each clock
+of the *sampling edges*: every edge where ``restart`` is high, the first edge
+after the reset release, and the edge of every acquisition restart (`Lock
+detection`_: a loss of lock, or a dropout while acquiring). Between them a
+change on a ``cfg_*`` port does nothing.
+
+=====================  ==========================================  ==========================
+field                  legal                                       out of range
+=====================  ==========================================  ==========================
+``cfg_line_code``      0 NRZ-L, 1 NRZ-M, 2 NRZ-S, 3 Bi-phase-L,    7 (reserved) is decoded
+                       4 Bi-phase-M, 5 Bi-phase-S, 6 RNRZ-L         as NRZ-L
+``cfg_nco_inc``        2^13 to 2^29 (NRZ codes, RNRZ-L),           below: 2^13; above: the
+                       2^13 to 2^28 (Bi-phase): 95.4 bps to        code's maximum
+                       f_clk/8 or f_clk/16 at 50 MHz
+``cfg_kp_shift``       1 to 15 (recommended 2 to 5)                0 is read as 1
+``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4)  effective shift capped at
+                                                                   31
+``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
+``cfg_lock_count``     0 to W (0: lock at the first window end)    above W: never locks
+``cfg_unlock_count``   0 to W (0: never lost by a window)          above W: lost at every
+                                                                   window end
+``cfg_dropout_bits``   1 to 255, 0 = 256; must exceed the longest  (none)
+                       run without a transition to be carried
+=====================  ==========================================  ==========================
+
+Defaults, used by the test plan unless a test says otherwise: ``cfg_kp_shift``
+= 3, ``cfg_ki_shift`` = 8, ``cfg_lock_window`` = 1 (W = 32),
+``cfg_lock_count`` = 26, ``cfg_unlock_count`` = 16, ``cfg_dropout_bits`` =
+128. The code's line codes are those of the formatter and the frame
+synchronizer (*FAST frame formatter block: specification*, section "Line
+codes").
+
+A clamp keeps every rate inside what the integrator's sums and the
+regenerated clock are sized for; the rates at 50 MHz: 1 kbps is inc =
+85,899, 6.25 Mbps (f_clk/8) is 2^29 = 536,870,912, f_clk/16 is 2^28.
+
+Line input
+==========
+
+``line_in`` passes one ``wp_sync_bit``. A 3-sample majority over the
+synchronized level and its two previous values removes any pulse that lasts
+one sample, then a flop holds the filtered level ``li_level``; ``li_edge`` is
+high in each clock whose ``li_level`` differs from the clock before. The
+filter passes every run of two samples or more unchanged, one clock late, so
+at the rated rates (runs of six samples and more, jitter included) it only
+adds delay. Counting edges from ``E``, the edge at which the synchronizer's
+first flop captures a line change::
+
+   edge        E-1  E    E+1  E+2  E+3  E+4
+   line_in     __/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
+   sync out    ___________/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾    E+1
+   majority    ________________/‾‾‾‾‾‾‾‾‾‾‾‾    two of three from E+2
+   li_level    _____________________/‾‾‾‾‾‾‾    E+3
+   li_edge     _____________________/‾‾‾‾\__    the clock after E+3
+
+A one-clock glitch on an otherwise steady line never reaches ``li_level``: it
+costs no transition in the phase detector and no sample in the decision. A
+glitch that lasts two samples passes as data.
+
+NCO and bit timing
+==================
+
+A 32-bit phase ``phase`` counts one bit cell per turn: 0 is the cell
+boundary, 2^31 the middle. Each clock
+
+::
+
+   phase(k+1) = (phase(k) + inc + f(k) + p(k) + flip(k) x 2^31) mod 2^32
+
+with ``inc`` the clamped increment, ``f`` the frequency term, ``p`` the
+proportional correction (nonzero in one clock per transition) and ``flip`` the
+half-bit flip of `Bi-phase half-bit ambiguity`_.
+
+* A *wrap* is an edge at which the sum carries out of 32 bits: the cell ends.
+  The sample of the clock before the edge is the cell's last.
+* A *mid* event is the first edge of a cell at which ``phase`` holds bit 31 set.
+  A cell has exactly one mid event and one wrap. A correction that takes
+  ``phase`` back below 2^31 after its mid event makes no second one.
+* No correction moves ``phase`` back across 0, and for Bi-phase none back
+  across 2^31: the proportional term is ``-Kp`` times the phase error that it
+  corrects, and that error is the distance from the boundary it is measured
+  against (`Phase detector`_), so with Kp <= 1/2 the corrected phase stays on
+  the same side, even with two corrections in flight (transitions at least
+  two clocks apart after the filter, each correction applied two clocks after
+  its transition). ``inc + f`` is always positive (``|f| <= inc/64``).
+* A flip is applied in a clock without a wrap (it waits one clock if it meets
+  one), so no edge is both a wrap and a mid event.
+
+Phase detector
+==============
+
+In each clock where ``li_edge`` is high the loop reads ``phase`` of that clock
+as a signed error ``e``, in units of 2^-32 bit:
+
+================  =================================================  ==================
+code              error ``e``                                        range
+================  =================================================  ==================
+NRZ codes,        ``phase`` as a signed 32-bit number: the distance  -1/2 to +1/2 bit
+RNRZ-L            to the nearest cell boundary
+Bi-phase codes    ``phase`` bits 30 to 0 as a signed 31-bit number:  -1/4 to +1/4 bit
+                  the distance to the nearest boundary *or*
+                  mid-cell, folded onto the half bit
+================  =================================================  ==================
+
+``e > 0``: the transition came after the NCO's boundary, the NCO is early. In
+lock, the transitions of the filtered line sit on ``phase`` = 0 (and 2^31 for
+Bi-phase): the first sample of a cell is the one that shows the transition
+(the ``li_edge`` clock), to within the rounding to whole clocks.
+
+Each transition is also classed for the lock detector: *in phase* when ``e``
+lies in the middle half of the range (-1/4 <= e < 1/4 bit for the NRZ codes,
+-1/8 <= e < 1/8 bit for Bi-phase), and, for Bi-phase, *boundary* (``phase``
+within 1/4 bit of 0) or *mid* (``phase`` from 1/4 to 3/4 bit).
+
+Loop filter
+===========
+
+Per transition, with ``e`` the error above::
+
+   p     = -(e >>> kp)                          proportional: a one-time phase step
+   f    := clamp(f - (e >>> (ki + L)), inc/64)  integral: the frequency term
+   L     = number of leading zeros of inc       (2^L < 2^32/inc <= 2^(L+1))
+
+``>>>`` is an arithmetic shift; ``-(x >>> s)`` is taken as ``~x >>> s`` (one
+unit of 2^-32 bit of bias, well below anything the loop resolves). No
+multiply, no divide: two barrel shifts and two adds, plus the clamp compare.
+Pipeline: ``e`` is read in the ``li_edge`` clock and registered; both shifts
+take the next clock; ``p`` is added to ``phase`` in the clock after that (two
+clocks after the transition's), ``f`` is updated at the same edge and reaches
+the NCO's step one clock later. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
+m = ``inc >> 6``: the capture range is +-1/64 = +-1.5625 % of the programmed
+rate (the targets need +-1 %).
+The integral shift gets ``L`` added so that the integral gain is the same
+fraction of the bit rate at every rate: ``f`` is added in every clock, i.e.
+N = 2^32/inc times per bit, so per bit its effect is
+
+::
+
+   Ki = N x 2^-(ki+L)   with   2^-ki < Ki <= 2^(1-ki)
+
+The proportional gain Kp = 2^-kp needs no such scaling: its step is a phase.
+
+Loop equations. With D transitions per bit on average (random NRZ data: 1/2;
+random Bi-phase: 3/2, one always plus one half of the time), the frequency
+offset ``d`` of the line in bits per bit and ``phi`` the phase error in bits,
+the loop averaged over many transitions is
+
+::
+
+   d(phi)/dt = d - F - D Kp phi          (t in bit times, F = f x N / 2^32)
+   dF/dt     = D Ki phi
+
+   s^2 + D Kp s + D Ki = 0:   wn = sqrt(D Ki)  rad/bit,   zeta = (Kp/2) sqrt(D/Ki)
+
+   noise bandwidth BL = (wn/2) (zeta + 1/(4 zeta))  per bit rate
+
+At the defaults (Kp = 2^-3, ki = 8, so 2^-8 < Ki <= 2^-7):
+
+==================  =====  ==============  ==============  ===============  ===============
+case                D      wn (rad/bit)    zeta            BL / bit rate    1/(zeta wn)
+==================  =====  ==============  ==============  ===============  ===============
+NRZ, random data    1/2    0.044 to 0.063  0.71 to 0.50    2.3 % to 3.1 %   32 bits
+Bi-phase, random    3/2    0.077 to 0.108  1.22 to 0.87    5.5 % to 6.2 %   11 bits
+==================  =====  ==============  ==============  ===============  ===============
+
+The recommended ranges keep zeta between about 0.5 and 1.4 for the NRZ codes:
+zeta = sqrt(D) x 2^(ki/2 - kp - 1) over the factor-two spread of Ki, so ki
+from 2 kp + 1 to 2 kp + 4. Lower gains (kp 4, ki 10) halve the bandwidth and
+the jitter that reaches the clock and double the acquisition time.
+
+Capture. A frequency step ``d`` gives a peak phase error of at most ``0.55 d
+/ wn`` at these dampings (0.46 at zeta = 0.71, 0.55 at 0.5): at the clamp
+(1.56 %) that is 0.16 bit for the NRZ codes, inside the detector's +-1/2 bit,
+so the loop pulls in without a cycle slip; for Bi-phase (+-1/4 bit) it is
+under 0.1 bit.
+
+Runs without transitions. Between transitions the NCO runs on ``inc + f``. A
+run of 64 bits at a line offset ``d`` drifts by 64 (d - F) bits. The bit at
+the end of the run is decided right while the drift plus the phase error at
+the run's start plus the edge jitter stay below 1/2 bit less one sample: at
+8 clocks per bit and 1/8 bit of jitter that leaves about 0.25 bit for drift,
+so the frequency term must hold the offset to within 0.25/64 = 0.4 % of the
+rate. The design figure is a residual of at most 0.25 % (0.16 bit over 64
+bits) on a line without jitter: the integral settles with time constant
+1/(zeta wn) (32 bits for NRZ), so after 256 bits of lock with random data the
+residual is a few hundredths of a percent. Edge jitter makes the frequency
+term wander around the offset (each transition moves it by Ki x e): with
++-1/8 bit of uniform jitter (0.072 bit rms) the estimate is sigma_F^2 = Ki^2
+x 0.072^2 x D / (2 zeta wn), about 0.16 % rms at the defaults for both code
+families. A 64-bit run that starts 2 sigma out drifts 0.2 bit, which the
+1/2-bit budget still holds beside the jitter of the run's last edge, but not
+at 3 sigma on a line at 8 clocks per bit; the run target is therefore tested
+without jitter, and lower gains (ki 10) are the setting for runs on a jittery
+line.
+
+Bit decision
+============
+
+``bs_integrate`` adds +1 for each clock whose ``li_level`` is high and -1 for
+each low one into a 21-bit signed sum (it holds a cell at the slowest clamped
+rate, 2^32 / (2^13 x 63/64) < 2^20 samples, and saturates beyond), and dumps
+it when the cell ends: its last sample is that of the clock before the wrap
+edge ``W``, and the decisions are registered at ``W+1``:
+
+* NRZ codes and RNRZ-L: one sum ``s`` per cell; the cell's level is 1 when ``s
+  > 0`` (a tie is 0).
+* Bi-phase codes: the sum restarts at the mid event too, giving ``s1(n)``
+  (first half of cell n) and ``s2(n)`` (second half). Each decision straddles
+  a transition that is always there, so it weighs a whole cell of samples:
+
+  - Bi-phase-L, across the mid-cell: ``v(n) = s1(n) > s2(n)`` (1: high then
+    low).
+  - Bi-phase-M and -S, across the leading boundary, which always carries a
+    transition: the first-half level ``a(n) = s1(n) > s2(n-1)`` (the second
+    half of cell n-1 is the complement of the first half of cell n).
+
+  Ties decide 0.
+
+At the rated rates an NRZ cell has at least 8 samples and 1/8 bit of jitter on
+each of its edges plus a sample of rounding moves at most 2 of them into the
+wrong cell. A Bi-phase half cell has at least 8 samples, and with both of its
+edges jittered by 1/8 bit (2 samples at 16 clocks per bit) a level taken over
+the half alone could see 4 of 8 wrong; the straddling decisions above see at
+most 6 of 16 wrong (2 at the straddled transition, 2 at each outer mid-cell or
+boundary), so they keep a margin.
+
+Bi-phase half-bit ambiguity
+---------------------------
+
+The folded detector locks with its boundary on the true boundary or on the
+mid-cell. The half that always carries a transition tells them apart: mid-cell
+for Bi-phase-L, the boundary for Bi-phase-M and -S. Over each lock window
+``bs_lock`` counts the boundary and the mid transitions; when the class that
+should always carry one has fewer than the other, the NCO is half a bit off:
+``flip`` adds 2^31 to ``phase`` once (a forward jump: the cell it cuts gives
+one garbage bit) and that window cannot give lock. A window gives lock only
+when that class has *more* transitions than the other. Data that gives both
+classes equally (Bi-phase-L all ones or all zeros, Bi-phase-M all ones,
+Bi-phase-S all zeros: patterns that are ambiguous by nature) neither flips nor
+gives lock; once locked, such data keeps lock. In lock, fewer in the class
+that should always carry one is a loss of lock.
+
+Decoding
+========
+
+``l(n)`` is the level of cell n, ``l(n-1)`` that of the cell before (0 after
+reset); ``v(n)`` and ``a(n)`` as in `Bit decision`_. Cell n's second half is
+the complement of ``a(n+1)``, so it has a mid-cell transition exactly when
+``a(n)`` equals ``a(n+1)``: Bi-phase-M and -S decide bit n at the end of cell
+n+1, one cell later than the other codes.
+
+==========  ======  ================================  =====================================
+code        cfg     bit n                             IRIG 106 convention
+==========  ======  ================================  =====================================
+NRZ-L       0, 7    ``l(n)``                          1 high, 0 low
+NRZ-M       1       ``l(n) XOR l(n-1)``               a 1 is a change at the cell start
+NRZ-S       2       ``NOT (l(n) XOR l(n-1))``         a 0 is a change at the cell start
+Bi-phase-L  3       ``v(n)``                          1 high then low, 0 low then high
+Bi-phase-M  4       ``NOT (a(n) XOR a(n+1))``         change at every cell start; a 1 has
+                                                      a second at mid-cell
+Bi-phase-S  5       ``a(n) XOR a(n+1)``               change at every cell start; a 0 has
+                                                      a second at mid-cell
+RNRZ-L      6       derandomizer of ``l(n)``          NRZ-L of randomized data
+==========  ======  ================================  =====================================
+
+The differential codes do not depend on the line's polarity. RNRZ-L:
+``wp_derandomizer`` takes ``l(n)`` with one ``bit_en`` per cell and gives
+``l(n) XOR stage14 XOR stage15``; it restarts with every acquisition restart
+and, being self-synchronizing, gives correct bits from the 16th cell after a
+restart or a decision error on. The level history ``l(n-1)`` is kept across
+restarts, whatever the code.
+
+Lock detection
+==============
+
+::
+
+            reset, restart, dropout (configuration sampled)
+                 |     +-----+
+                 v     v     | window end: in-phase < lock count,
+          +-------------+    | or half-bit flip (Bi-phase)
+          |  ACQUIRE    |----+
+          | stat_lock 0 |<----------------------------------+
+          +------+------+                                   |
+                 | window end: in-phase >= lock count       | window end: in-phase <
+                 | (and, for Bi-phase, the half proven)     | unlock count, or half-bit
+                 v                                          | finding; or dropout:
+          +-------------+                                   | stat_lock_losses + 1,
+          |   LOCKED    |-----------------------------------+ configuration sampled
+          | stat_lock 1 |
+          +-------------+     restart: ACQUIRE at once (no loss counted)
+
+* A *window* is W transitions (``li_edge`` clocks), counted from each
+  acquisition restart and from the previous window's end. Its *in-phase
+  count* is the number of them in phase (`Phase detector`_). The window ends
+  at its W-th transition and is judged in the clock after.
+* *Dropout*: ``cfg_dropout_bits`` wraps (0: 256) with no transition between
+  them. In LOCKED it is a loss of lock; in ACQUIRE it restarts acquisition
+  (the configuration is sampled, so a setting made while the line is idle
+  takes effect), no loss counted.
+* An *acquisition restart* (``restart`` high, reset release, a loss, a dropout
+  in ACQUIRE) clears the frequency term, the window counts and the dropout
+  timer, restarts the derandomizer and samples the configuration. ``phase``
+  runs on: the loop keeps its timing.
+* ``stat_lock_losses`` counts losses of lock (LOCKED to ACQUIRE other than by
+  ``restart``), saturating at 65,535; only reset clears it.
+
+Why these defaults: with random data and the loop settled, every transition
+is in phase (NRZ at 8 clocks per bit: 1/8 bit of jitter plus 1/16 of rounding
+stays under 1/4; Bi-phase at 16: about 90 % under 1/8 bit), while a loop that
+is not locked sees about half of them in phase: 26 of 32 happens by chance in
+a window with probability about 3 x 10^-4, and a locked NRZ loop never falls
+below 16. A window of 32 transitions is about 64 bits of NRZ data or 21 of
+Bi-phase, so lock is declared at the end of the second window after the loop
+settles, about 100 to 150 bit times after random data starts, within 256.
+
+Outputs and timing
+==================
+
+``W`` is a wrap edge, ``M`` the mid event edge of the next cell, ``W'`` the
+next wrap. The bit decided at the wrap ``W`` (the cell that ends there; for
+Bi-phase-M and -S the cell before it) is on the outputs from ``W+2``::
+
+   edge         W    W+1  W+2        M+2              W'+2
+   out_strobe   ___________/‾‾‾‾\____________________/‾‾‾‾\___
+   out_bit      ===========<  bit n                  >< n+1
+   out_data     ===========<  bit n                  >< n+1
+   out_clk      ‾‾‾‾‾‾‾‾‾‾‾\________________/‾‾‾‾‾‾‾‾\_______
+
+* ``out_strobe`` is high for one clock per cell; ``out_bit`` and ``out_data``
+  change only with it and hold until the next.
+* ``out_clk`` falls with each change of ``out_data`` and rises two edges after
+  the mid event: the rising edge sits in the middle of each output bit, to the
+  rounding of the NCO, and the data are stable for a half bit on each side.
+* From the line: the cell of a bit that ends with a transition at the
+  synchronizer's capture edge ``E`` (`Line input`_) wraps at about E+3 in lock,
+  so ``out_strobe`` for it is high at about E+5 (plus the loop's phase error,
+  at most a few clocks); for Bi-phase-M and -S one bit time later. For a
+  test, each output bit arrives one bit time (two for Bi-phase-M and -S) plus
+  about 5 clocks after the start of its cell on the line, and no later than
+  that plus 2 clocks and the loop's phase error.
+
+What the regenerated clock guarantees at f_clk/8 (inc = 2^29, ``f`` up to
++1.56 %, kp >= 3, so one proportional step is at most 1/16 bit): from a wrap
+the phase needs at least three clocks to reach 2^31 and from there three more
+to wrap, when at most one transition falls in the half cell (all legal input:
+at 8 clocks per bit with 1/8 bit of jitter transitions are at least 6 clocks
+apart). ``out_clk`` is then high for at least 3 clocks and low for at least
+3 clocks (60 ns), and ``out_data`` is stable from 3 clocks before each rising
+edge to 3 clocks after it, against the frame synchronizer's limits of 2 T
+high, 2 T low, 1 T setup and 2 T hold (*PCM frame synchronizer block:
+specification*, section "Timing limits of the input"). With two transitions in
+one half cell (a two-sample glitch) a phase can be 2 clocks, still within the
+limits. The frame synchronizer then takes its bits from ``out_clk`` and
+``out_data`` as NRZ-L (its ``cfg_line_code`` 0), whatever the line code here.
+
+Reset and restart
+=================
+
+Every flop resets: the outputs, ``phase``, ``f``, the sums and every count to
+0, the configuration registers to NRZ-L, increment 2^13 and kp 1, the state to
+ACQUIRE; the configuration is sampled at the first edge after the release.
+``restart`` high holds the block in a fresh acquisition: at each edge the
+configuration is sampled and the frequency term and the window are cleared;
+``stat_lock`` drops and ``stat_lock_losses`` does not count it.
+
+Test plan
+=========
+
+Tests run on fixed seeds, in Verilator (with the bound checkers and
+``--assert``) and in Icarus (checkers left out) unless the table says
+otherwise; a cycle watchdog ends every test with a failure. The testbench's
+line generator (not the formatter RTL) codes random or set data in any of the
+seven codes, in its own time base asynchronous to ``clk``, with a real-valued
+bit period, rate offset and steps, uniform random edge jitter, one-clock
+glitches, runs without transitions and dropouts; the expected bits are the
+generator's own data. The scoreboard aligns the output stream with the
+generated bits once, at the first ``stat_lock``, and then checks every bit:
+an error, a missing or an extra bit (a slip) fails.
+
+Targets, each measured by ``make test`` (the perf runs also by ``make perf``),
+each failing its test when missed:
+
+==========================================================  ====================================
+target                                                      test
+==========================================================  ====================================
+NRZ-L, NRZ-M, NRZ-S, RNRZ-L from 1 kbps to f_clk/8          ``bs_rates``
+(6.25 Mbps); Bi-phase-L/M/S from 1 kbps to f_clk/16
+capture and tracking with the line at -1 % and +1 % of the  ``bs_offset``
+programmed rate, every code
+lock within 256 bit times of the first bit of random data   ``bs_acquire`` (perf)
+no bit error and no slip with random edge jitter up to      ``bs_jitter``
++-1/8 bit
+no bit error and no slip with isolated one-clock glitches   ``bs_glitch``
+(NRZ codes at 16 or more clocks per bit)
+once locked, 64 bits without a transition at +-1 % offset:  ``bs_long_run``
+no bit lost, no slip; tested on a line without jitter
+(with +-1/8 bit of jitter the drift budget of "Loop
+filter" is thin at 8 clocks per bit: ki >= 10 there)
+lock lost and found again after the line stops and          ``bs_dropout``
+restarts
+50 MHz on IHP SG13G2                                        ``make pnr``
+==========================================================  ====================================
+
+======================  ==========================================================================
+test                    what it does
+======================  ==========================================================================
+``bs_codes``            all seven codes at 8, 16 (Bi-phase), 20 and 37.5 clocks per bit, random
+                        data at the programmed rate: lock, every bit after it; code 7 as NRZ-L
+``bs_rates``            every code at 1 kbps (Verilator; Icarus a shorter run at 10 kbps), 100
+                        kbps, 1 Mbps and its maximum rate (f_clk/8 or f_clk/16), at +1 % offset
+``bs_offset``           -1 %, +1 %, and the rate stepped from -1 % to +1 % while locked: no loss,
+                        no bit error; without jitter, ``stat_freq_offset`` / inc within 0.25 % of
+                        the offset after 512 bits of lock
+``bs_acquire``          100 acquisitions from random phase, random offset within +-1 %, each
+                        code at its fastest rate and at 1 Mbps: lock within 256 bit times
+                        (perf line: worst and mean lock time in bits)
+``bs_jitter``           +-1/8 bit uniform edge jitter, every code at its fastest rate and at
+                        50 clocks per bit, 10^5 bits (Verilator; 10^4 Icarus)
+``bs_glitch``           one-clock glitches in random cells (NRZ codes and RNRZ-L at 16 and 50
+                        clocks per bit; Bi-phase at 32): no error, no slip, no loss of lock
+``bs_long_run``         runs of 64 cells without a transition (NRZ-L ones and zeros, NRZ-M zeros,
+                        NRZ-S ones) at -1 % and +1 % offset, no jitter, after 256 bits of lock, at
+                        8 and 50 clocks per bit
+``bs_dropout``          line held for longer than the dropout: ``stat_lock`` falls, the loss is
+                        counted, lock again within 256 bit times of the line's restart, in every
+                        code; a run shorter than the dropout keeps lock
+``bs_ambiguity``        Bi-phase-L/M/S started at every quarter bit of initial phase: lock on
+                        the right half, every bit after lock; Bi-phase-L from an all-ones
+                        prefix (and -M from all ones, -S from all zeros) into random data: no
+                        lock during the prefix, lock within 256 bit times of the random data
+``bs_outclk``           at f_clk/8 and +1 %: every ``out_clk`` phase at least 3 clocks,
+                        ``out_data`` stable 3 clocks either side of each rise, one rise per
+                        ``out_strobe``, the ``out_clk`` bits equal to ``out_bit``
+``bs_config``           every field changed while locked (no effect until a sampling edge), at
+                        restart and at a loss of lock; clamps of the increment and code 7;
+                        lock and unlock counts at their edges; window sizes
+``bs_restart``          restart in lock and while acquiring: lock drops at once, no loss counted,
+                        acquisition from the new configuration
+``bs_reset``            asynchronous reset while locked and mid-cell: outputs 0, counters 0,
+                        acquisition again
+``bs_counters``         ``stat_lock_losses`` counted per loss and saturating (Verilator only)
+``bs_xinit``            Verilator, random initial state: lock and every bit after it
+``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
+======================  ==========================================================================
+
+The bound checkers assert: one ``out_strobe`` per ``out_clk`` rise; ``out_data``
+changes only with ``out_strobe``; the frequency term within its clamp; one mid
+event and one wrap per cell; ``stat_lock_losses`` never decreases.

@@ -1,0 +1,29 @@
+# constraint.sdc: timing constraints of pcm_bit_sync, one clock at 50 MHz (20.0 ns).
+# Every port but clk carries an I/O delay; there are no false or multicycle paths.
+
+current_design pcm_bit_sync
+
+set clk_name clk
+set clk_period 20.0
+# The configuration source and the bit sink (the frame synchronizer's synchronizers or on-chip
+# logic) are synchronous peers on clk; their logic gets 30% of the period on the way in and 30%
+# on the way out, leaving the block 70% for its port paths.
+set clk_io_pct 0.3
+
+create_clock -name $clk_name -period $clk_period [get_ports clk]
+# Oscillator jitter, which the ideal and the propagated clock both leave out.
+set_clock_uncertainty -setup 0.2 [get_clocks $clk_name]
+
+# rst_n is an ordinary input: it asserts asynchronously and its release is synchronized
+# inside, so it takes the same input delay as the data inputs and no timing exception.
+# line_in is asynchronous to clk and reaches only its synchronizer's first flop, with no logic
+# on the way, so the same input delay costs nothing; metastability is the two-flop
+# synchronizer's job, not the timer's.
+set non_clock_inputs [all_inputs -no_clocks]
+set_input_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name $non_clock_inputs
+set_output_delay [expr {$clk_period * $clk_io_pct}] -clock $clk_name [all_outputs]
+
+# Port electrical environment: the platform's own synthesis driver (sg13g2_buf_4) on every
+# input and its mapping load (6 fF) on every output.
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [all_inputs]
+set_load 0.006 [all_outputs]

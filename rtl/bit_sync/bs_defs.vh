@@ -1,0 +1,49 @@
+// bs_defs.vh: constants shared by the PCM bit synchronizer units and their tests.
+// Included inside a module body; no include guard, so every module that
+// includes it gets its own copy of the localparams. ANSI port lists come
+// before the include, so port widths stay literal.
+
+// Line codes (cfg_line_code), shared with the formatter and the frame
+// synchronizer; code 7 is reserved and decoded as NRZ-L.
+localparam integer BS_CODE_W = 3;
+localparam [BS_CODE_W-1:0] BS_CODE_NRZL = 3'd0;
+localparam [BS_CODE_W-1:0] BS_CODE_NRZM = 3'd1;
+localparam [BS_CODE_W-1:0] BS_CODE_NRZS = 3'd2;
+localparam [BS_CODE_W-1:0] BS_CODE_BIPHL = 3'd3;
+localparam [BS_CODE_W-1:0] BS_CODE_BIPHM = 3'd4;
+localparam [BS_CODE_W-1:0] BS_CODE_BIPHS = 3'd5;
+localparam [BS_CODE_W-1:0] BS_CODE_RNRZL = 3'd6;
+localparam [BS_CODE_W-1:0] BS_CODE_RESERVED = 3'd7;
+
+// NCO: one bit cell per turn of the 32-bit phase; rate = f_clk x inc / 2^32.
+localparam integer BS_PHASE_W = 32;
+localparam [BS_PHASE_W-1:0] BS_INC_MIN = 32'h0000_2000;  // 2^13, 95.4 bps at 50 MHz
+localparam [BS_PHASE_W-1:0] BS_INC_MAX_NRZ = 32'h2000_0000;  // 2^29, f_clk/8
+localparam [BS_PHASE_W-1:0] BS_INC_MAX_BIPH = 32'h1000_0000;  // 2^28, f_clk/16
+localparam [BS_PHASE_W-1:0] BS_HALF_TURN = 32'h8000_0000;
+// The frequency term is clamped to +-inc/64, the capture range.
+localparam integer BS_CLAMP_SHIFT = 6;
+
+// Loop gains as shifts; the integral shift is extended by the leading zeros of inc.
+localparam integer BS_GAIN_W = 4;
+localparam integer BS_SHIFT_W = 5;
+localparam [BS_SHIFT_W-1:0] BS_SHIFT_MAX = 5'd31;
+localparam [BS_GAIN_W-1:0] BS_KP_MIN = 4'd1;
+
+// Integrate-and-dump sum: holds a cell at the slowest clamped rate.
+localparam integer BS_SUM_W = 21;
+
+// Lock detector: window of 16 x 2^v transitions, counts up to 128.
+localparam integer BS_WINSEL_W = 2;
+localparam integer BS_WIN_W = 8;
+localparam [BS_WIN_W-1:0] BS_WIN_BASE = 8'd16;  // W at cfg_lock_window = 0
+localparam integer BS_DROP_W = 9;  // bit times without a transition, up to 256
+localparam [BS_DROP_W-1:0] BS_DROP_ZERO = 9'd256;
+
+// Lock states, as stat_lock shows them.
+localparam BS_ACQUIRE = 1'b0;
+localparam BS_LOCKED = 1'b1;
+
+// Status counter.
+localparam integer BS_COUNT_W = 16;
+localparam [BS_COUNT_W-1:0] BS_COUNT_MAX = 16'hFFFF;

@@ -1,0 +1,81 @@
+// bs_nco.v: PCM bit synchronizer numerically controlled oscillator.
+// A 32-bit phase turns once per bit cell at inc plus the frequency term, takes
+// the proportional phase steps and the half-bit flip, and marks each cell's
+// end (wrap) and its middle (mid) as registered events.
+
+module bs_nco (
+    input  wire        clk,
+    input  wire        rst_n,
+    // Rate and corrections
+    input  wire [31:0] cf_inc,
+    input  wire [31:0] lf_freq,
+    input  wire [31:0] lf_pcorr,
+    input  wire        lk_flip,
+    // Phase and cell events
+    output wire [31:0] nc_phase,
+    output wire        nc_wrap,
+    output wire        nc_mid
+);
+
+  `include "bs_defs.vh"
+
+  reg  [BS_PHASE_W-1:0] nc_phase_q;
+  reg  [BS_PHASE_W-1:0] nc_step_q;
+  reg                   nc_mid_done_q;
+  reg                   nc_flip_pend_q;
+  reg                   nc_wrap_q;
+  reg                   nc_mid_q;
+
+  wire [BS_PHASE_W+1:0] nc_total_c;
+  wire                  nc_carry_c;
+  wire                  nc_flip_req_c;
+  wire                  nc_flip_c;
+  wire [BS_PHASE_W-1:0] nc_phase_d;
+  wire                  nc_wrap_c;
+  wire                  nc_mid_c;
+
+  // Phase step and frequency term are signed; the sum never goes below zero
+  // (each step is -Kp times the distance it corrects), so a carry out of 32
+  // bits is a forward wrap, the only kind there is.
+  assign nc_total_c = {2'b00, nc_phase_q} + {2'b00, nc_step_q} +
+      {{2{lf_pcorr[BS_PHASE_W-1]}}, lf_pcorr};
+  assign nc_carry_c = (nc_total_c[BS_PHASE_W+1:BS_PHASE_W] == 2'b01);
+
+  // A flip that meets a wrap waits one clock, so no edge is both a wrap and a
+  // mid event. From the first half it makes the mid event, from the second a
+  // wrap.
+  assign nc_flip_req_c = lk_flip | nc_flip_pend_q;
+  assign nc_flip_c = nc_flip_req_c & ~nc_carry_c;
+  assign nc_phase_d = {nc_total_c[BS_PHASE_W-1] ^ nc_flip_c, nc_total_c[BS_PHASE_W-2:0]};
+  assign nc_wrap_c = nc_carry_c | (nc_flip_c & nc_total_c[BS_PHASE_W-1]);
+  // Once per cell: a step that takes the phase back below the middle after its
+  // mid event makes no second one.
+  assign nc_mid_c = nc_phase_d[BS_PHASE_W-1] & ~nc_mid_done_q & ~nc_wrap_c;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nc_phase_q     <= {BS_PHASE_W{1'b0}};
+      nc_step_q      <= BS_INC_MIN;
+      nc_mid_done_q  <= 1'b0;
+      nc_flip_pend_q <= 1'b0;
+      nc_wrap_q      <= 1'b0;
+      nc_mid_q       <= 1'b0;
+    end else begin
+      nc_phase_q     <= nc_phase_d;
+      nc_step_q      <= cf_inc + lf_freq;
+      nc_flip_pend_q <= nc_flip_req_c & nc_carry_c;
+      if (nc_wrap_c) begin
+        nc_mid_done_q <= 1'b0;
+      end else if (nc_mid_c) begin
+        nc_mid_done_q <= 1'b1;
+      end
+      nc_wrap_q <= nc_wrap_c;
+      nc_mid_q  <= nc_mid_c;
+    end
+  end
+
+  assign nc_phase = nc_phase_q;
+  assign nc_wrap  = nc_wrap_q;
+  assign nc_mid   = nc_mid_q;
+
+endmodule

@@ -1,0 +1,1111 @@
+// tb_pcm_bit_sync.sv: self-checking top-level testbench of pcm_bit_sync. The line generator codes
+// its own random or set data in its own time base (1 unit = 1 ps, asynchronous to clk); the
+// scoreboard aligns the output bits to the generated data once per lock and checks every bit. Each
+// test measures its targets and prints PERF lines. Names no signal inside the design.
+// +test=<bs_ test>, +seed=<n>.
+// verilator coverage_off
+module tb_pcm_bit_sync;
+  // Real arithmetic on integer settings and delays that may come out zero are intended.
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off REALCVT */
+  /* verilator lint_off ZERODLY */
+
+  localparam real CLK_PS = 20000.0;
+  localparam real TWO32 = 4294967296.0;
+  localparam real F_CLK = 50.0e6;
+  // Targets: lock within this many bit times of the first bit of random data.
+  localparam integer LOCK_LIMIT = 256;
+  // Output bits skipped after lock before the alignment window (the derandomizer's 15 stages and
+  // the one-cell delay of Bi-phase-M and -S), and the largest lag of the output behind the line.
+  localparam integer SETTLE_BITS = 16;
+  localparam integer LAG_LIMIT = 5;
+  // Defaults of the specification's test plan.
+  localparam [3:0] KP_DEFAULT = 4'd3;
+  localparam [3:0] KI_DEFAULT = 4'd8;
+  localparam [1:0] WINDOW_DEFAULT = 2'd1;
+  localparam [7:0] LOCK_COUNT_DEFAULT = 8'd26;
+  localparam [7:0] UNLOCK_COUNT_DEFAULT = 8'd16;
+  localparam [7:0] DROPOUT_DEFAULT = 8'd128;
+  localparam integer CODE_NRZL = 0;
+  localparam integer CODE_NRZM = 1;
+  localparam integer CODE_NRZS = 2;
+  localparam integer CODE_BIPHL = 3;
+  localparam integer CODE_BIPHM = 4;
+  localparam integer CODE_BIPHS = 5;
+  localparam integer CODE_RNRZL = 6;
+`ifdef VERILATOR
+  localparam integer LONG_RUN = 1;
+`else
+  localparam integer LONG_RUN = 0;
+`endif
+
+  // ---------------------------------------------------------------- ports
+  reg         clk;
+  reg         rst_n;
+  reg         restart;
+  reg  [ 2:0] cfg_line_code;
+  reg  [31:0] cfg_nco_inc;
+  reg  [ 3:0] cfg_kp_shift;
+  reg  [ 3:0] cfg_ki_shift;
+  reg  [ 1:0] cfg_lock_window;
+  reg  [ 7:0] cfg_lock_count;
+  reg  [ 7:0] cfg_unlock_count;
+  reg  [ 7:0] cfg_dropout_bits;
+  wire        line;
+  wire [31:0] exp_count;
+  wire        exp_bit;
+  wire        out_strobe;
+  wire        out_bit;
+  wire        out_clk;
+  wire        out_data;
+  wire        stat_lock;
+  wire [15:0] stat_lock_losses;
+  wire [31:0] stat_freq_offset;
+
+  bs_line_gen u_gen (
+      .line     (line),
+      .exp_count(exp_count),
+      .exp_bit  (exp_bit)
+  );
+
+  pcm_bit_sync u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .line_in         (line),
+      .restart         (restart),
+      .cfg_line_code   (cfg_line_code),
+      .cfg_nco_inc     (cfg_nco_inc),
+      .cfg_kp_shift    (cfg_kp_shift),
+      .cfg_ki_shift    (cfg_ki_shift),
+      .cfg_lock_window (cfg_lock_window),
+      .cfg_lock_count  (cfg_lock_count),
+      .cfg_unlock_count(cfg_unlock_count),
+      .cfg_dropout_bits(cfg_dropout_bits),
+      .out_strobe      (out_strobe),
+      .out_bit         (out_bit),
+      .out_clk         (out_clk),
+      .out_data        (out_data),
+      .stat_lock       (stat_lock),
+      .stat_lock_losses(stat_lock_losses),
+      .stat_freq_offset(stat_freq_offset)
+  );
+
+  bs_scoreboard u_sb (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .exp_count (exp_count),
+      .exp_bit   (exp_bit),
+      .bit_strobe(out_strobe),
+      .bit_value (out_bit),
+      .lock      (stat_lock)
+  );
+
+  // ---------------------------------------------------------------- testbench state
+  string         tb_test;
+  integer        tb_seed;
+  integer        tb_cycle;
+  integer        tb_cycle_limit;
+  reg            tb_finished;
+  reg     [31:0] tb_rng;
+  // The case in progress: line code, programmed increment, line bit period, offset.
+  integer        tb_code;
+  reg     [31:0] tb_inc;
+  real           tb_bit_ps;
+  real           tb_offset;
+  real           tb_first_ps;  // ideal start of the first bit of the case's random data
+  real           tb_lock_ps;  // time of the last lock rise, -1 before one
+  real           tb_lock_bits;  // lock time of the case, in bit times
+  integer        tb_lock_rises;
+  integer        tb_lock_falls;
+  reg            tb_lock_prev;
+  integer        tb_cases;
+  reg            tb_loss_watch;
+  integer        tb_loss_prev;
+  integer        tb_loss_bad;
+  reg     [31:0] tb_inc_line;  // nonzero: the increment the line's rate is taken from (a clamp)
+  reg            tb_prefix;  // the next case starts with a dense run (Bi-phase-L: all ones)
+  integer        tb_total_checked;
+  real           tb_worst_lock;
+  // Regenerated clock monitor (bs_outclk): phase lengths, data stability, rises per strobe.
+  reg            oc_on;
+  integer        oc_high;
+  integer        oc_low;
+  integer        oc_min_high;
+  integer        oc_min_low;
+  integer        oc_since_data;  // clocks since out_data last changed
+  integer        oc_min_setup;
+  integer        oc_min_hold;
+  integer        oc_rises;
+  integer        oc_strobes;
+  integer        oc_bad_bits;
+  integer        oc_hold_pending;  // clocks since the last rise, while its hold is watched
+  reg            oc_clk_prev;
+  reg            oc_data_prev;
+  reg            oc_strobe_bit;
+
+  function [31:0] tb_next(input [31:0] state);
+    reg [31:0] value;
+    value   = state;
+    value   = value ^ (value << 13);
+    value   = value ^ (value >> 17);
+    value   = value ^ (value << 5);
+    tb_next = value;
+  endfunction
+
+  function integer tb_below(input integer limit);
+    tb_rng = tb_next(tb_rng);
+    if (limit < 1) tb_below = 0;
+    else tb_below = {1'b0, tb_rng[30:0]} % limit;
+  endfunction
+
+  function real tb_uniform(input integer dummy);
+    tb_rng     = tb_next(tb_rng);
+    tb_uniform = $itor({1'b0, tb_rng[30:0]}) / 2147483648.0;
+  endfunction
+
+  task automatic tb_fail(input string reason);
+    if (!tb_finished) begin
+      tb_finished = 1'b1;
+      $display("RESULT: FAIL %s %s", tb_test, reason);
+      $fatal(1);
+    end
+  endtask
+
+  function string code_name(input integer code);
+    case (code)
+      CODE_NRZL:  code_name = "NRZ-L";
+      CODE_NRZM:  code_name = "NRZ-M";
+      CODE_NRZS:  code_name = "NRZ-S";
+      CODE_BIPHL: code_name = "Bi-phase-L";
+      CODE_BIPHM: code_name = "Bi-phase-M";
+      CODE_BIPHS: code_name = "Bi-phase-S";
+      CODE_RNRZL: code_name = "RNRZ-L";
+      default:    code_name = "code7";
+    endcase
+  endfunction
+
+  function integer is_biphase(input integer code);
+    is_biphase = (code == CODE_BIPHL || code == CODE_BIPHM || code == CODE_BIPHS) ? 1 : 0;
+  endfunction
+
+  // Increment of a rate given in clocks per bit: 2^32 / clocks, rounded.
+  function [31:0] inc_of_clocks(input real clocks);
+    real value;
+    value         = TWO32 / clocks + 0.5;
+    inc_of_clocks = $rtoi(value);
+  endfunction
+
+  function [31:0] inc_of_rate(input real bps);
+    inc_of_rate = inc_of_clocks(F_CLK / bps);
+  endfunction
+
+  // The fastest rate of a code, in clocks per bit (f_clk/8, f_clk/16).
+  function real fastest_clocks(input integer code);
+    fastest_clocks = (is_biphase(code) != 0) ? 16.0 : 8.0;
+  endfunction
+
+  // ---------------------------------------------------------------- clock, watchdog, monitors
+  initial clk = 1'b0;
+  always #(CLK_PS / 2.0) clk = ~clk;
+
+  always @(posedge clk) begin
+    tb_cycle = tb_cycle + 1;
+    if (tb_cycle > tb_cycle_limit && !tb_finished) begin
+      $display("ERROR: cycle %0d: test cycle limit %0d reached", tb_cycle, tb_cycle_limit);
+      tb_fail("watchdog");
+    end
+  end
+
+  // Every step of the loss counter while it is watched.
+  always @(posedge clk) begin : loss_monitor
+    if (tb_loss_watch) begin
+      if (stat_lock_losses < tb_loss_prev || stat_lock_losses > tb_loss_prev + 1)
+        tb_loss_bad = tb_loss_bad + 1;
+      tb_loss_prev = stat_lock_losses;
+    end
+  end
+
+  always @(posedge clk) begin : lock_monitor
+    if (stat_lock && !tb_lock_prev) begin
+      tb_lock_ps    = $realtime;
+      tb_lock_rises = tb_lock_rises + 1;
+    end
+    if (!stat_lock && tb_lock_prev) tb_lock_falls = tb_lock_falls + 1;
+    tb_lock_prev = stat_lock;
+  end
+
+  // The regenerated clock and data as the frame synchronizer sees them: outputs before each edge.
+  always @(posedge clk) begin : outclk_monitor
+    if (!rst_n || !oc_on) begin
+      oc_high         = 0;
+      oc_low          = 0;
+      oc_since_data   = 0;
+      oc_hold_pending = -1;
+      oc_clk_prev     = out_clk;
+      oc_data_prev    = out_data;
+    end else begin
+      if (out_data != oc_data_prev) begin
+        if (oc_hold_pending >= 0 && oc_hold_pending < oc_min_hold) oc_min_hold = oc_hold_pending;
+        oc_hold_pending = -1;
+        oc_since_data   = 0;
+      end
+      if (out_clk && !oc_clk_prev) begin
+        if (oc_low > 0 && oc_low < oc_min_low) oc_min_low = oc_low;
+        if (oc_since_data < oc_min_setup) oc_min_setup = oc_since_data;
+        oc_rises = oc_rises + 1;
+        if (out_data != oc_strobe_bit) oc_bad_bits = oc_bad_bits + 1;
+        oc_hold_pending = 0;
+        oc_low          = 0;
+      end
+      if (!out_clk && oc_clk_prev) begin
+        if (oc_high > 0 && oc_high < oc_min_high) oc_min_high = oc_high;
+        oc_high = 0;
+      end
+      if (out_strobe) begin
+        oc_strobes    = oc_strobes + 1;
+        oc_strobe_bit = out_bit;
+      end
+      if (out_clk) oc_high = oc_high + 1;
+      else oc_low = oc_low + 1;
+      oc_since_data = oc_since_data + 1;
+      if (oc_hold_pending >= 0) oc_hold_pending = oc_hold_pending + 1;
+      oc_clk_prev  = out_clk;
+      oc_data_prev = out_data;
+    end
+  end
+
+  // ---------------------------------------------------------------- case control
+  task automatic set_defaults();
+    restart          = 1'b0;
+    cfg_kp_shift     = KP_DEFAULT;
+    cfg_ki_shift     = KI_DEFAULT;
+    cfg_lock_window  = WINDOW_DEFAULT;
+    cfg_lock_count   = LOCK_COUNT_DEFAULT;
+    cfg_unlock_count = UNLOCK_COUNT_DEFAULT;
+    cfg_dropout_bits = DROPOUT_DEFAULT;
+  endtask
+
+  // Stops the line and lets the cell in progress finish.
+  task automatic line_stop();
+    real until_ps;
+    u_gen.gen_on = 1'b0;
+    until_ps     = $realtime + 1.25 * u_gen.gen_bit_ps + CLK_PS;
+    while ($realtime < until_ps) @(posedge clk);
+  endtask
+
+  // The line's settings: code, bit period from the programmed increment and the offset, jitter
+  // in bits, glitches in percent of cells.
+  task automatic line_set(input integer code, input real offset, input real jitter,
+                          input integer glitch_pct);
+    tb_code              = code;
+    tb_offset            = offset;
+    tb_bit_ps            = TWO32 / $itor(tb_inc) * CLK_PS / (1.0 + offset);
+    u_gen.gen_code       = code;
+    u_gen.gen_bit_ps     = tb_bit_ps;
+    u_gen.gen_jitter     = jitter;
+    u_gen.gen_glitch_pct = glitch_pct;
+  endtask
+
+  // Starts the line at a random phase; its first bit is the reference of the lock time.
+  task automatic line_start();
+    u_gen.gen_start();
+    tb_first_ps = u_gen.gen_next_ps;
+    tb_lock_ps  = -1.0;
+  endtask
+
+  // A case from reset: the block's configuration (code, increment), the generator reseeded.
+  task automatic case_begin(input integer cfg_code, input reg [31:0] inc, input integer line_code,
+                            input real offset, input real jitter, input integer glitch_pct);
+    u_sb.sb_stop();
+    line_stop();
+    rst_n = 1'b0;
+    set_defaults();
+    cfg_line_code = cfg_code[2:0];
+    cfg_nco_inc   = inc;
+    tb_inc        = (tb_inc_line != 32'd0) ? tb_inc_line : inc;
+    tb_cases      = tb_cases + 1;
+    u_gen.gen_reset(tb_seed * 7919 + tb_cases, 15'h7fff);
+    line_set(line_code, offset, jitter, glitch_pct);
+    if (tb_prefix) begin
+      // Bi-phase-L repeats the bit before the run: ones.
+      u_gen.exp_bit       = 1'b1;
+      u_gen.gen_run_dense = 1'b1;
+      u_gen.gen_run_left  = 200;
+    end
+    u_sb.sb_clear();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2 + tb_below(4)) @(negedge clk);
+    u_sb.sb_arm(SETTLE_BITS);
+    line_start();
+  endtask
+
+  // Waits for lock; fails past the limit of bit times from the first bit of random data.
+  task automatic wait_lock(input integer limit_bits, input string what);
+    real deadline_ps;
+    deadline_ps = tb_first_ps + $itor(limit_bits + 1) * tb_bit_ps;
+    while (!stat_lock && $realtime < deadline_ps && !tb_finished) @(posedge clk);
+    if (!stat_lock) begin
+      $display(
+          "ERROR: %s: no lock within %0d bit times (%s, %0.1f clocks per bit, offset %0.2f %%)",
+          what, limit_bits, code_name(tb_code), tb_bit_ps / CLK_PS, tb_offset * 100.0);
+      tb_fail("no_lock");
+    end
+    tb_lock_bits = ($realtime - tb_first_ps) / tb_bit_ps;
+    if (tb_lock_bits > $itor(limit_bits)) begin
+      $display("ERROR: %s: lock after %0.1f bit times, limit %0d", what, tb_lock_bits, limit_bits);
+      tb_fail("lock_late");
+    end
+    if (tb_lock_bits > tb_worst_lock) tb_worst_lock = tb_lock_bits;
+  endtask
+
+  // Lets the line run for a number of generated bits.
+  task automatic run_bits(input integer bits);
+    integer target;
+    target = exp_count + bits;
+    // A loop on the clock, not a wait: every inlined wait is one more trigger that Verilator
+    // evaluates at every step.
+    while (exp_count < target && !tb_finished) @(posedge clk);
+  endtask
+
+  // Every check of the scoreboard since its last clear: aligned, no error, no slip, no loss of
+  // lock while checking, the output not behind the line by more than the lag limit.
+  task automatic check_clean(input string what);
+    integer lag;
+    @(posedge clk);
+    lag = exp_count - (u_sb.sb_rx_count + u_sb.sb_offset);
+    if (u_sb.sb_state != 4 || u_sb.sb_aligned == 0) begin
+      $display("ERROR: %s: the output was never aligned to the line (scoreboard state %0d)", what,
+               u_sb.sb_state);
+      tb_fail("not_aligned");
+    end
+    if (u_sb.sb_errors != 0 || u_sb.sb_slips != 0 || u_sb.sb_lock_drops != 0) begin
+      $display("ERROR: %s: %0d bit errors, %0d slips, %0d losses of lock in %0d bits", what,
+               u_sb.sb_errors, u_sb.sb_slips, u_sb.sb_lock_drops, u_sb.sb_checked);
+      tb_fail("bit_errors");
+    end
+    if (lag < 0 || lag > LAG_LIMIT) begin
+      $display("ERROR: %s: the output is %0d bits behind the line (limit %0d)", what, lag,
+               LAG_LIMIT);
+      tb_fail("output_lag");
+    end
+    tb_total_checked = tb_total_checked + u_sb.sb_checked;
+  endtask
+
+  // The measured offset, stat_freq_offset / inc.
+  function real freq_ratio(input integer dummy);
+    freq_ratio = $itor($signed(stat_freq_offset)) / $itor(tb_inc);
+  endfunction
+
+  task automatic perf_line(input string what);
+    $display(
+        "PERF %s %s code=%0d clocks_per_bit=%0.2f offset=%0.3f%% jitter=%0.3f lock_bits=%0.1f (limit %0d) checked=%0d errors=%0d slips=%0d freq_term=%0.4f%% losses=%0d",
+        tb_test, what, tb_code, tb_bit_ps / CLK_PS * (1.0 + tb_offset), tb_offset * 100.0,
+        u_gen.gen_jitter, tb_lock_bits, LOCK_LIMIT, u_sb.sb_checked, u_sb.sb_errors, u_sb.sb_slips,
+        freq_ratio(0) * 100.0, stat_lock_losses);
+  endtask
+
+  // One case from reset: lock within the limit, then the given number of bits checked.
+  task automatic lock_and_check(input integer cfg_code, input reg [31:0] inc,
+                                input integer line_code, input real offset, input real jitter,
+                                input integer glitch_pct, input integer bits, input string what);
+    case_begin(cfg_code, inc, line_code, offset, jitter, glitch_pct);
+    wait_lock(LOCK_LIMIT, what);
+    run_bits(bits);
+    check_clean(what);
+    perf_line(what);
+  endtask
+
+  // ---------------------------------------------------------------- tests
+  // All seven codes (and code 7, read as NRZ-L) at 8 (NRZ) or 16 (Bi-phase), 20 and 37.5 clocks
+  // per bit, random data at the programmed rate.
+  task automatic run_bs_codes();
+    integer code;
+    integer step;
+    real    clocks;
+    for (code = 0; code < 8; code = code + 1) begin
+      for (step = 0; step < 3; step = step + 1) begin
+        clocks = (step == 0) ? fastest_clocks(code % 7) : ((step == 1) ? 20.0 : 37.5);
+        lock_and_check(code, inc_of_clocks(clocks), (code == 7) ? CODE_NRZL : code, 0.0, 0.0, 0,
+                       (LONG_RUN != 0) ? 2000 : 400, code_name(code));
+      end
+    end
+  endtask
+
+  // Every code at 1 kbps (Icarus: 10 kbps), 100 kbps, 1 Mbps and its fastest rate, +1 % offset.
+  task automatic run_bs_rates();
+    integer code;
+    integer step;
+    real    rate;
+    if (LONG_RUN == 0)
+      $display("INFO: 1 kbps (50,000 clocks per bit) runs in Verilator only; Icarus from 100 kbps");
+    for (code = 0; code < 7; code = code + 1) begin
+      for (step = (LONG_RUN != 0) ? 0 : 1; step < 4; step = step + 1) begin
+        case (step)
+          0:       rate = 1.0e3;
+          1:       rate = 1.0e5;
+          2:       rate = 1.0e6;
+          default: rate = F_CLK / fastest_clocks(code);
+        endcase
+        // At 1 kbps (and 100 kbps in Icarus) 80 bits after lock: the settle bits, the 32-bit
+        // alignment window and 32 more checked one by one.
+        lock_and_check(code, inc_of_rate(rate), code, 0.01, 0.0, 0,
+                       (step == 0 || (step == 1 && LONG_RUN == 0)) ? 80 : 300, code_name(code));
+      end
+    end
+  endtask
+
+  // -1 %, then the rate stepped to +1 % while locked; the frequency term after 512 bits of lock.
+  task automatic run_bs_offset();
+    integer code;
+    integer step;
+    real    clocks;
+    real    ratio;
+    for (code = 0; code < 7; code = code + 1) begin
+      for (step = 0; step < 2; step = step + 1) begin
+        clocks = (step == 0) ? fastest_clocks(code) : 20.0;
+        case_begin(code, inc_of_clocks(clocks), code, -0.01, 0.0, 0);
+        wait_lock(LOCK_LIMIT, "offset -1%");
+        run_bits(512);
+        ratio = freq_ratio(0);
+        perf_line("-1%");
+        if (ratio < -0.0125 || ratio > -0.0075) begin
+          $display("ERROR: %s at -1 %%: frequency term %0.4f %% of inc, not within 0.25 %%",
+                   code_name(code), ratio * 100.0);
+          tb_fail("freq_term");
+        end
+        // The step: the next cell on the line comes at +1 %.
+        line_set(code, 0.01, 0.0, 0);
+        run_bits(512);
+        ratio = freq_ratio(0);
+        check_clean("offset step -1% to +1%");
+        perf_line("step_to_+1%");
+        if (ratio < 0.0075 || ratio > 0.0125) begin
+          $display("ERROR: %s after the step to +1 %%: frequency term %0.4f %% of inc", code_name(
+                   code), ratio * 100.0);
+          tb_fail("freq_term");
+        end
+        if (stat_lock_losses != 16'd0) tb_fail("lock_lost_in_step");
+      end
+    end
+  endtask
+
+  // Acquisitions from random phase and random offset within +-1 %: worst and mean lock time.
+  task automatic run_bs_acquire();
+    integer code;
+    integer step;
+    integer round;
+    integer rounds;
+    real    clocks;
+    real    total;
+    real    worst;
+    rounds = (LONG_RUN != 0) ? 100 : 4;
+    for (code = 0; code < 7; code = code + 1) begin
+      for (step = 0; step < 2; step = step + 1) begin
+        clocks = (step == 0) ? fastest_clocks(code) : 50.0;
+        total  = 0.0;
+        worst  = 0.0;
+        case_begin(code, inc_of_clocks(clocks), code, 0.0, 0.0, 0);
+        for (round = 0; round < rounds; round = round + 1) begin
+          u_sb.sb_stop();
+          line_stop();
+          // A fresh acquisition: the block restarted, the line from a random phase.
+          @(negedge clk);
+          restart = 1'b1;
+          @(negedge clk);
+          restart = 1'b0;
+          line_set(code, (2.0 * tb_uniform(0) - 1.0) * 0.01, 0.0, 0);
+          u_sb.sb_clear();
+          u_sb.sb_arm(SETTLE_BITS);
+          repeat (tb_below(64)) @(negedge clk);
+          line_start();
+          wait_lock(LOCK_LIMIT, "acquire");
+          run_bits(SETTLE_BITS + 32 + 32);
+          check_clean("acquire");
+          total = total + tb_lock_bits;
+          if (tb_lock_bits > worst) worst = tb_lock_bits;
+        end
+        $display(
+            "PERF bs_acquire code=%0d %s clocks_per_bit=%0.1f acquisitions=%0d worst_lock_bits=%0.1f mean_lock_bits=%0.1f (limit %0d)",
+            code, code_name(code), clocks, rounds, worst, total / $itor(rounds), LOCK_LIMIT);
+      end
+    end
+  endtask
+
+  // +-1/8 bit uniform edge jitter at the fastest rate (no offset) and at 50 clocks per bit (+1 %
+  // or -1 % by code).
+  task automatic run_bs_jitter();
+    integer code;
+    integer step;
+    integer bits;
+    bits = (LONG_RUN != 0) ? 100000 : 3000;
+    if (LONG_RUN == 0)
+      $display("INFO: Icarus runs 3,000 bits a case at the fastest rate, 500 at 50 clocks a bit");
+    for (code = 0; code < 7; code = code + 1) begin
+      for (step = 0; step < 2; step = step + 1) begin
+        if (step == 0)
+          lock_and_check(code, inc_of_clocks(fastest_clocks(code)), code, 0.0, 0.125, 0, bits,
+                         "jitter_fastest");
+        else
+          lock_and_check(code, inc_of_clocks(50.0), code, (code % 2 == 0) ? 0.01 : -0.01, 0.125, 0,
+                         (LONG_RUN != 0) ? bits : 500, "jitter_50");
+      end
+    end
+  endtask
+
+  // One-clock glitches in 10 % of the cells: NRZ codes and RNRZ-L at 16 and 50 clocks per bit,
+  // Bi-phase at 32.
+  task automatic run_bs_glitch();
+    integer code;
+    integer step;
+    integer bits;
+    bits = (LONG_RUN != 0) ? 20000 : 800;
+    for (code = 0; code < 7; code = code + 1) begin
+      for (step = 0; step < 2; step = step + 1) begin
+        if (is_biphase(code) == 0 || step == 0) begin
+          lock_and_check(code, inc_of_clocks(
+                         (is_biphase(code) != 0) ? 32.0 : ((step == 0) ? 16.0 : 50.0)), code, 0.0,
+                         0.0, 10, bits, "glitch");
+          if (stat_lock_losses != 16'd0) tb_fail("lock_lost_with_glitches");
+          $display("INFO: %s: %0d glitches on the line", code_name(code), u_gen.gen_glitches);
+        end
+      end
+    end
+  endtask
+
+  // Runs of 64 cells without a transition at -1 % and +1 %, no jitter, at 8 and 50 clocks per
+  // bit: one right after the first checks of lock, the others after 256 bits of lock.
+  task automatic long_run(input integer level, input string what);
+    u_gen.gen_run_level = level;
+    u_gen.gen_run_left  = 64;
+    while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
+    run_bits(64);
+    check_clean(what);
+  endtask
+
+  task automatic run_bs_long_run();
+    integer code;
+    integer step;
+    integer sign;
+    integer codes[0:3];
+    integer pick;
+    codes[0] = CODE_NRZL;
+    codes[1] = CODE_NRZM;
+    codes[2] = CODE_NRZS;
+    codes[3] = CODE_RNRZL;
+    for (pick = 0; pick < 4; pick = pick + 1) begin
+      code = codes[pick];
+      for (step = 0; step < 2; step = step + 1) begin
+        for (sign = -1; sign <= 1; sign = sign + 2) begin
+          case_begin(code, inc_of_clocks((step == 0) ? 8.0 : 50.0), code, 0.01 * sign, 0.0, 0);
+          wait_lock(LOCK_LIMIT, "long run");
+          // The first run as soon as the alignment is made.
+          while (u_sb.sb_state != 4 && !tb_finished) @(posedge clk);
+          long_run(1, "run of ones right after lock");
+          run_bits(256);
+          long_run(1, "run of ones");
+          run_bits(100);
+          long_run(0, "run of zeros");
+          run_bits(100);
+          perf_line("runs_of_64");
+          if (u_gen.gen_run_cells != 192) tb_fail("run_not_sent");
+        end
+      end
+    end
+  endtask
+
+  // The line held for 200 bit times (dropout 128): lock lost and counted, found again within
+  // 256 bit times of the line's restart; a run shorter than the dropout keeps lock.
+  task automatic run_bs_dropout();
+    integer code;
+    real    restart_ps;
+    for (code = 0; code < 7; code = code + 1) begin
+      lock_and_check(code, inc_of_clocks(20.0), code, 0.005, 0.0, 0, 200, "before dropout");
+      u_sb.sb_stop();
+      u_gen.gen_hold_shift = tb_uniform(0);
+      u_gen.gen_hold_left  = 200;
+      while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
+      if (stat_lock || stat_lock_losses != 16'd1) begin
+        $display("ERROR: %s: after 200 bit times of a still line lock is %b, losses %0d",
+                 code_name(code), stat_lock, stat_lock_losses);
+        tb_fail("dropout_not_seen");
+      end
+      restart_ps = u_gen.gen_next_ps;
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      tb_first_ps = restart_ps;
+      wait_lock(LOCK_LIMIT, "after dropout");
+      run_bits(200);
+      check_clean("after dropout");
+      perf_line("after_dropout");
+      // Shorter than the dropout: a run (NRZ codes) or a still line (Bi-phase) of 100 bits.
+      if (is_biphase(code) == 0) begin
+        u_gen.gen_run_level = -1;
+        u_gen.gen_run_left  = 100;
+        while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
+        run_bits(64);
+        check_clean("run of 100 bits");
+      end else begin
+        u_sb.sb_stop();
+        u_gen.gen_hold_shift = 0.0;
+        u_gen.gen_hold_left  = 100;
+        while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
+        u_sb.sb_clear();
+        u_sb.sb_arm(SETTLE_BITS);
+        run_bits(200);
+        check_clean("after a still line of 100 bits");
+      end
+      if (!stat_lock || stat_lock_losses != 16'd1) begin
+        $display("ERROR: %s: a gap of 100 bits changed lock (%b, losses %0d)", code_name(code),
+                 stat_lock, stat_lock_losses);
+        tb_fail("short_gap_lost_lock");
+      end
+    end
+  endtask
+
+  // Bi-phase started at each quarter bit of phase against the NCO, with the densest and the
+  // sparsest 64-cell runs while locked; then from an ambiguous prefix into random data.
+  task automatic run_bs_ambiguity();
+    integer code;
+    integer quarter;
+    integer seen;
+    for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
+      for (quarter = 0; quarter < 4; quarter = quarter + 1) begin
+        u_sb.sb_stop();
+        line_stop();
+        rst_n = 1'b0;
+        set_defaults();
+        cfg_line_code = code[2:0];
+        tb_inc        = inc_of_clocks(16.0);
+        cfg_nco_inc   = tb_inc;
+        tb_cases      = tb_cases + 1;
+        u_gen.gen_reset(tb_seed * 7919 + tb_cases, 15'h7fff);
+        line_set(code, 0.0, 0.0, 0);
+        u_sb.sb_clear();
+        repeat (3) @(negedge clk);
+        // The NCO phase is 0 at the release; the line's first cell starts a set quarter later.
+        rst_n = 1'b1;
+        u_sb.sb_arm(SETTLE_BITS);
+        u_gen.gen_next_ps = $realtime + tb_bit_ps * (4.0 + 0.25 * quarter);
+        tb_first_ps       = u_gen.gen_next_ps;
+        u_gen.gen_on      = 1'b1;
+        wait_lock(LOCK_LIMIT, "ambiguity");
+        run_bits(300);
+        check_clean("quarter phase");
+        u_gen.gen_run_dense = 1'b1;
+        long_run(-1, "dense run");
+        u_gen.gen_run_dense = 1'b0;
+        long_run(-1, "sparse run");
+        perf_line("quarter_phase");
+      end
+    end
+    // 200 bits that give both halves alike (Bi-phase-L and -M ones, -S zeros), then random data:
+    // no lock during the prefix, lock within 256 bit times of the random data, every bit after.
+    for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
+      tb_prefix = 1'b1;
+      case_begin(code, inc_of_clocks(16.0), code, 0.0, 0.0, 0);
+      tb_prefix = 1'b0;
+      u_sb.sb_stop();
+      seen = 0;
+      while (u_gen.gen_run_left > 0 && !tb_finished) begin
+        @(posedge clk);
+        if (stat_lock) seen = seen + 1;
+      end
+      u_gen.gen_run_dense = 1'b0;
+      tb_first_ps         = u_gen.gen_next_ps;
+      // The prefix's last cells are still in the block for a few clocks.
+      repeat (4) @(posedge clk);
+      if (stat_lock) seen = seen + 1;
+      $display("INFO: %s: %0d clocks of lock during the ambiguous prefix", code_name(code), seen);
+      if (seen != 0) tb_fail("lock_in_ambiguous_prefix");
+      tb_lock_falls = 0;
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      wait_lock(LOCK_LIMIT, "after the ambiguous prefix");
+      run_bits(400);
+      check_clean("after the ambiguous prefix");
+      perf_line("after_ambiguous_prefix");
+      if (tb_lock_falls != 0) tb_fail("lock_lost_after_prefix");
+    end
+  endtask
+
+  // The regenerated clock at the fastest rate of each code, +1 % and 1/8 bit of jitter.
+  task automatic run_bs_outclk();
+    integer code;
+    for (code = 0; code < 7; code = code + 1) begin
+      case_begin(code, inc_of_clocks(fastest_clocks(code)), code, 0.01, 0.125, 0);
+      wait_lock(LOCK_LIMIT, "outclk");
+      while (u_sb.sb_state != 4 && !tb_finished) @(posedge clk);
+      oc_min_high  = 1000000;
+      oc_min_low   = 1000000;
+      oc_min_setup = 1000000;
+      oc_min_hold  = 1000000;
+      oc_rises     = 0;
+      oc_strobes   = 0;
+      oc_bad_bits  = 0;
+      @(posedge out_strobe);
+      @(negedge clk);
+      oc_strobe_bit = out_bit;
+      oc_on         = 1'b1;
+      run_bits((LONG_RUN != 0) ? 20000 : 1500);
+      @(negedge clk);
+      oc_on = 1'b0;
+      check_clean("outclk");
+      $display(
+          "PERF bs_outclk code=%0d %s min_high=%0d min_low=%0d min_setup=%0d min_hold=%0d rises=%0d strobes=%0d wrong_bits=%0d (limits 3 clocks)",
+          code, code_name(code), oc_min_high, oc_min_low, oc_min_setup, oc_min_hold, oc_rises,
+          oc_strobes, oc_bad_bits);
+      if (oc_min_high < 3 || oc_min_low < 3 || oc_min_setup < 3 || oc_min_hold < 3)
+        tb_fail("outclk_timing");
+      if (oc_rises - oc_strobes > 1 || oc_strobes - oc_rises > 1) tb_fail("outclk_rises");
+      if (oc_bad_bits != 0) tb_fail("outclk_bits");
+    end
+  endtask
+
+  // Restart in lock and while acquiring: lock drops at once, no loss counted, the new
+  // configuration taken; restart held: no lock.
+  task automatic run_bs_restart();
+    integer i;
+    lock_and_check(CODE_NRZL, inc_of_clocks(10.0), CODE_NRZL, 0.0, 0.0, 0, 200, "before restart");
+    // The line changes code; the block follows only at the restart.
+    cfg_line_code = CODE_NRZM;
+    line_set(CODE_NRZM, 0.0, 0.0, 0);
+    u_sb.sb_stop();
+    @(negedge clk);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    @(posedge clk);
+    if (stat_lock) tb_fail("lock_after_restart");
+    if (stat_lock_losses != 16'd0) tb_fail("restart_counted_as_loss");
+    u_sb.sb_clear();
+    u_sb.sb_arm(SETTLE_BITS);
+    tb_first_ps = $realtime;
+    wait_lock(LOCK_LIMIT, "after restart");
+    run_bits(200);
+    check_clean("after restart");
+    perf_line("after_restart_in_lock");
+    // Restart while acquiring, with a new code: the later configuration counts.
+    case_begin(CODE_NRZL, inc_of_clocks(12.0), CODE_NRZS, 0.0, 0.0, 0);
+    u_sb.sb_stop();
+    run_bits(20);
+    cfg_line_code = CODE_NRZS;
+    @(negedge clk);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    u_sb.sb_clear();
+    u_sb.sb_arm(SETTLE_BITS);
+    tb_first_ps = $realtime;
+    wait_lock(LOCK_LIMIT, "restart while acquiring");
+    run_bits(200);
+    check_clean("restart while acquiring");
+    if (stat_lock_losses != 16'd0) tb_fail("restart_counted_as_loss");
+    // Held: no lock for 400 bit times.
+    u_sb.sb_stop();
+    @(negedge clk);
+    restart = 1'b1;
+    @(posedge clk);
+    for (i = 0; i < 400 * 12; i = i + 1) begin
+      @(posedge clk);
+      #1;
+      if (stat_lock) tb_fail("lock_while_restart_held");
+    end
+    @(negedge clk);
+    restart = 1'b0;
+    u_sb.sb_clear();
+    u_sb.sb_arm(SETTLE_BITS);
+    tb_first_ps = $realtime;
+    wait_lock(LOCK_LIMIT, "after restart held");
+    run_bits(200);
+    check_clean("after restart held");
+  endtask
+
+  // Asynchronous reset while locked and mid-cell: outputs 0 at once, acquisition again after.
+  task automatic run_bs_reset();
+    integer round;
+    integer code;
+    for (round = 0; round < 6; round = round + 1) begin
+      code = tb_below(7);
+      lock_and_check(code, inc_of_clocks(fastest_clocks(code) + $itor(tb_below(20))), code,
+                     0.01 * (2.0 * tb_uniform(0) - 1.0), 0.0, 0, 200, "before reset");
+      // Somewhere inside a cell, off the clock edges.
+      repeat (tb_below(40)) @(posedge clk);
+      #(CLK_PS * (0.1 + 0.8 * tb_uniform(0)));
+      rst_n = 1'b0;
+      #1;
+      if (out_strobe || out_bit || out_clk || out_data || stat_lock || stat_lock_losses != 16'd0 ||
+          stat_freq_offset != 32'd0) begin
+        $display("ERROR: outputs not 0 in reset: strobe %b bit %b clk %b data %b lock %b %0d %0d",
+                 out_strobe, out_bit, out_clk, out_data, stat_lock, stat_lock_losses,
+                 stat_freq_offset);
+        tb_fail("outputs_in_reset");
+      end
+      repeat (2 + tb_below(5)) @(negedge clk);
+      rst_n = 1'b1;
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      tb_first_ps = $realtime;
+      wait_lock(LOCK_LIMIT, "after reset");
+      run_bits(200);
+      check_clean("after reset");
+      perf_line("after_reset");
+    end
+  endtask
+
+  // Configuration: changes while locked do nothing until a sampling edge; a loss of lock samples
+  // it; the increment's clamps; lock and unlock counts at their edges; every window size.
+  task automatic run_bs_config();
+    integer window;
+    integer edges;
+    integer start_count;
+    integer last_strobe;
+    integer interval;
+    // Every field changed while locked: no effect.
+    lock_and_check(CODE_BIPHM, inc_of_clocks(20.0), CODE_BIPHM, 0.0, 0.0, 0, 200, "before change");
+    cfg_line_code    = CODE_NRZS;
+    cfg_nco_inc      = inc_of_clocks(31.0);
+    cfg_kp_shift     = 4'd15;
+    cfg_ki_shift     = 4'd0;
+    cfg_lock_window  = 2'd3;
+    cfg_lock_count   = 8'd255;
+    cfg_unlock_count = 8'd200;
+    cfg_dropout_bits = 8'd1;
+    run_bits(400);
+    check_clean("configuration changed while locked");
+    if (!stat_lock) tb_fail("change_took_effect");
+    // A loss of lock samples the configuration: the line moves 10 % off and the new increment
+    // matches it.
+    set_defaults();
+    cfg_line_code = CODE_BIPHM;
+    tb_inc        = inc_of_clocks(18.0);
+    cfg_nco_inc   = tb_inc;
+    u_sb.sb_stop();
+    line_set(CODE_BIPHM, 0.0, 0.0, 0);
+    tb_first_ps = $realtime;
+    while (stat_lock_losses == 16'd0 && $realtime < tb_first_ps + 2000.0 * tb_bit_ps)
+      @(posedge clk);
+    if (stat_lock_losses != 16'd1) tb_fail("no_loss_at_rate_change");
+    u_sb.sb_clear();
+    u_sb.sb_arm(SETTLE_BITS);
+    tb_first_ps = $realtime;
+    wait_lock(LOCK_LIMIT, "after the loss");
+    run_bits(300);
+    check_clean("new increment taken at the loss");
+    perf_line("config_at_loss");
+    // Increment above the code's maximum: clamped to f_clk/8 (NRZ) and f_clk/16 (Bi-phase), the
+    // line at those rates.
+    tb_inc_line = 32'h2000_0000;
+    lock_and_check(CODE_NRZL, 32'h8000_0000, CODE_NRZL, 0.0, 0.0, 0, 300, "clamped to 2^29");
+    tb_inc_line = 32'h1000_0000;
+    lock_and_check(CODE_BIPHS, 32'h2000_0000, CODE_BIPHS, 0.0, 0.0, 0, 300, "clamped to 2^28");
+    tb_inc_line = 32'd0;
+    // Below the minimum: 2^13, a strobe every 2^19 clocks with a still line (a million clocks:
+    // the Verilator build only).
+    if (LONG_RUN != 0) begin
+      u_sb.sb_stop();
+      line_stop();
+      rst_n = 1'b0;
+      set_defaults();
+      cfg_line_code = CODE_NRZL;
+      cfg_nco_inc   = 32'd1;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      @(posedge out_strobe);
+      last_strobe = tb_cycle;
+      @(posedge clk);
+      @(posedge out_strobe);
+      interval = tb_cycle - last_strobe;
+      $display("PERF bs_config low_clamp strobe_interval=%0d (2^32 / 2^13 = 524288)", interval);
+      if (interval < 524287 || interval > 524289) tb_fail("low_clamp");
+    end else begin
+      $display("INFO: the increment's low clamp (2^19 clocks a bit) runs in Verilator only");
+    end
+    // Lock count above W: never locks; 0: lock at the first window end.
+    for (window = 0; window < 4; window = window + 1) begin
+      case_begin(CODE_NRZL, inc_of_clocks(8.0), CODE_NRZL, 0.0, 0.0, 0);
+      u_sb.sb_stop();
+      line_stop();
+      rst_n           = 1'b0;
+      cfg_lock_window = window[1:0];
+      cfg_lock_count  = (8'd16 << window) + 8'd1;
+      repeat (3) @(negedge clk);
+      rst_n         = 1'b1;
+      tb_lock_rises = 0;
+      line_start();
+      run_bits(1000);
+      if (stat_lock || tb_lock_rises != 0) begin
+        $display("ERROR: W = %0d: lock with a lock count above W", 16 << window);
+        tb_fail("lock_above_w");
+      end
+      // Lock count W * 13/16: lock, and not before W transitions of the line.
+      line_stop();
+      rst_n          = 1'b0;
+      cfg_lock_count = 8'd13 << window;
+      u_gen.gen_reset(tb_seed + window, 15'h7fff);
+      repeat (3) @(negedge clk);
+      rst_n         = 1'b1;
+      tb_lock_rises = 0;
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      line_start();
+      edges = 0;
+      while (!stat_lock && !tb_finished && exp_count < 2000) begin
+        @(line or stat_lock);
+        if (!stat_lock) edges = edges + 1;
+      end
+      $display("PERF bs_config window=%0d lock_after_line_transitions=%0d", 16 << window, edges);
+      if (!stat_lock) tb_fail("no_lock_at_window");
+      if (edges < (16 << window)) tb_fail("lock_before_window");
+      run_bits(200);
+      check_clean("window size");
+    end
+    // Lock count 0 and unlock count above W: lock at each first window end, lost at the next.
+    case_begin(CODE_NRZL, inc_of_clocks(8.0), CODE_NRZL, 0.0, 0.0, 0);
+    u_sb.sb_stop();
+    line_stop();
+    rst_n            = 1'b0;
+    cfg_lock_window  = 2'd0;
+    cfg_lock_count   = 8'd0;
+    cfg_unlock_count = 8'd17;
+    repeat (3) @(negedge clk);
+    rst_n         = 1'b1;
+    tb_lock_rises = 0;
+    line_start();
+    run_bits(800);
+    $display("PERF bs_config lock0_unlock17 locks=%0d losses=%0d in 800 bits", tb_lock_rises,
+             stat_lock_losses);
+    if (tb_lock_rises < 4 || stat_lock_losses < 4) tb_fail("unlock_above_w");
+    // Unlock count 0: never lost by a window, even with the line 5 % off.
+    case_begin(CODE_NRZL, inc_of_clocks(8.0), CODE_NRZL, 0.0, 0.0, 0);
+    u_sb.sb_stop();
+    cfg_unlock_count = 8'd0;
+    @(negedge clk);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    wait_lock(LOCK_LIMIT + 64, "unlock count 0");
+    line_set(CODE_NRZL, 0.05, 0.0, 0);
+    start_count = stat_lock_losses;
+    run_bits(600);
+    if (stat_lock_losses != start_count || !stat_lock) tb_fail("unlock0_lost");
+    perf_line("unlock_count_0");
+  endtask
+
+  // Losses counted one by one and saturating at 65,535 (the saturation in Verilator only).
+  task automatic run_bs_counters();
+    integer target;
+    case_begin(CODE_BIPHL, inc_of_clocks(16.0), CODE_BIPHL, 0.0, 0.0, 0);
+    u_sb.sb_stop();
+    line_stop();
+    rst_n            = 1'b0;
+    cfg_lock_window  = 2'd0;
+    cfg_lock_count   = 8'd0;
+    cfg_unlock_count = 8'd17;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    // Random Bi-phase-L: lock at each first window end, lost at the next.
+    line_start();
+    target = (LONG_RUN != 0) ? 65535 : 40;
+    if (LONG_RUN == 0) $display("INFO: the saturation at 65,535 runs in the Verilator build only");
+    tb_loss_prev  = 0;
+    tb_loss_bad   = 0;
+    tb_loss_watch = 1'b1;
+    while (stat_lock_losses < target && !tb_finished) @(posedge clk);
+    if (LONG_RUN != 0) begin
+      repeat (20000) begin
+        @(posedge clk);
+        if (stat_lock_losses != 16'd65535) tb_fail("losses_not_saturated");
+      end
+    end
+    tb_loss_watch = 1'b0;
+    $display("PERF bs_counters losses=%0d steps_not_0_or_1=%0d", stat_lock_losses, tb_loss_bad);
+    if (tb_loss_bad != 0) tb_fail("loss_count");
+  endtask
+
+  // ---------------------------------------------------------------- main
+  initial begin : main
+    integer limit;
+    tb_finished      = 1'b0;
+    tb_cycle         = 0;
+    tb_cycle_limit   = 1000000;
+    rst_n            = 1'b0;
+    cfg_line_code    = 3'd0;
+    cfg_nco_inc      = 32'h2000_0000;
+    tb_inc           = 32'h2000_0000;
+    tb_code          = 0;
+    tb_offset        = 0.0;
+    tb_bit_ps        = 8.0 * CLK_PS;
+    tb_first_ps      = 0.0;
+    tb_lock_ps       = -1.0;
+    tb_lock_bits     = 0.0;
+    tb_lock_rises    = 0;
+    tb_lock_falls    = 0;
+    tb_lock_prev     = 1'b0;
+    tb_cases         = 0;
+    tb_inc_line      = 32'd0;
+    tb_loss_watch    = 1'b0;
+    tb_loss_prev     = 0;
+    tb_loss_bad      = 0;
+    tb_prefix        = 1'b0;
+    tb_total_checked = 0;
+    tb_worst_lock    = 0.0;
+    oc_on            = 1'b0;
+    set_defaults();
+    if (!$value$plusargs("test=%s", tb_test)) begin
+      tb_test = "none";
+      $display("ERROR: no +test=<name> given");
+      tb_fail("no_test");
+    end
+    tb_seed = 71;
+    if ($value$plusargs("seed=%d", tb_seed)) $display("INFO: seed %0d from +seed", tb_seed);
+    $display("INFO: test %s seed %0d", tb_test, tb_seed);
+    tb_rng = tb_next(tb_seed ^ 32'h1357_9bdf);
+    // Cycle watchdogs, well above each test's own length (if chains: Icarus does not compare
+    // strings in a case statement).
+    limit  = 0;
+    if (tb_test == "bs_codes" || tb_test == "bs_xinit") limit = 2000000;
+    else if (tb_test == "bs_rates") limit = (LONG_RUN != 0) ? 200000000 : 30000000;
+    else if (tb_test == "bs_offset") limit = 2000000;
+    else if (tb_test == "bs_acquire") limit = 40000000;
+    else if (tb_test == "bs_jitter") limit = 100000000;
+    else if (tb_test == "bs_glitch") limit = 10000000;
+    else if (tb_test == "bs_long_run") limit = 2000000;
+    else if (tb_test == "bs_dropout") limit = 2000000;
+    else if (tb_test == "bs_ambiguity") limit = 2000000;
+    else if (tb_test == "bs_outclk") limit = 3000000;
+    else if (tb_test == "bs_restart") limit = 2000000;
+    else if (tb_test == "bs_reset") limit = 2000000;
+    else if (tb_test == "bs_config") limit = 4000000;
+    else if (tb_test == "bs_counters") limit = 60000000;
+    if (limit == 0) begin
+      $display("ERROR: unknown test %s", tb_test);
+      tb_fail("unknown_test");
+    end
+    tb_cycle_limit = limit;
+    repeat (2) @(negedge clk);
+    if (tb_test == "bs_codes" || tb_test == "bs_xinit") run_bs_codes();
+    else if (tb_test == "bs_rates") run_bs_rates();
+    else if (tb_test == "bs_offset") run_bs_offset();
+    else if (tb_test == "bs_acquire") run_bs_acquire();
+    else if (tb_test == "bs_jitter") run_bs_jitter();
+    else if (tb_test == "bs_glitch") run_bs_glitch();
+    else if (tb_test == "bs_long_run") run_bs_long_run();
+    else if (tb_test == "bs_dropout") run_bs_dropout();
+    else if (tb_test == "bs_ambiguity") run_bs_ambiguity();
+    else if (tb_test == "bs_outclk") run_bs_outclk();
+    else if (tb_test == "bs_restart") run_bs_restart();
+    else if (tb_test == "bs_reset") run_bs_reset();
+    else if (tb_test == "bs_config") run_bs_config();
+    else if (tb_test == "bs_counters") run_bs_counters();
+    if (!tb_finished) begin
+      $display("INFO: %0d cases, %0d output bits checked, worst lock %0.1f bit times", tb_cases,
+               tb_total_checked, tb_worst_lock);
+      tb_finished = 1'b1;
+      $display("RESULT: PASS %s", tb_test);
+    end
+    $finish;
+  end
+
+endmodule

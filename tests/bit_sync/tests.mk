@@ -1,0 +1,31 @@
+# tests.mk: the PCM bit synchronizer's registration with the Makefile (format:
+# tests/compressor/tests.mk).
+
+BLOCKS += bit_sync
+TOP_bit_sync     := pcm_bit_sync
+FLIST_bit_sync   := rtl/bit_sync/bit_sync.f
+DEFS_bit_sync    := rtl/bit_sync/bs_defs.vh
+WAIVERS_bit_sync := rtl/bit_sync/bs_lint_waivers.vlt
+
+BS_T := tests/bit_sync
+TBS_bit_sync := tb_pcm_bit_sync tb_bs_gls_reset
+
+# The line generator and the scoreboard check every bit of the top-level tests.
+FILES_tb_pcm_bit_sync := $(BS_T)/bs_line_gen.sv $(BS_T)/bs_scoreboard.sv $(BS_T)/tb_pcm_bit_sync.sv
+# The 1 kbps rates (50,000 clocks per bit), 10^5 bits of jitter and the loss counter's saturation
+# run in the Verilator builds only; the Icarus runs are shorter and print what they left out.
+TESTS_tb_pcm_bit_sync  := bs_codes bs_rates bs_offset bs_acquire bs_jitter bs_glitch bs_long_run \
+    bs_dropout bs_ambiguity bs_outclk bs_restart bs_reset bs_config bs_counters
+CHECKERS_tb_pcm_bit_sync := $(BS_T)/bs_port_checker.sv $(BS_T)/bs_loop_checker.sv $(BS_T)/bs_bind.sv
+CHECKERS_tb_bs_gls_reset := $(CHECKERS_tb_pcm_bit_sync)
+FILES_tb_bs_gls_reset    := $(BS_T)/tb_bs_gls_reset.sv
+TESTS_tb_bs_gls_reset    := bs_gls_reset
+# bs_codes from random flop contents.
+XTESTS_tb_pcm_bit_sync := bs_xinit
+
+PERF_bit_sync := verilator/bs_codes verilator/bs_rates verilator/bs_offset verilator/bs_acquire \
+    verilator/bs_jitter verilator/bs_glitch verilator/bs_long_run verilator/bs_dropout \
+    verilator/bs_outclk
+# bs_reset checks the netlist against the line generator's bits; bs_gls_reset checks every output
+# known after reset from X. The block has no parameters, so no GLS_PARAMS_.
+GLS_TESTS_bit_sync := bs_gls_reset bs_reset
