@@ -6,7 +6,7 @@ The instrument's PCM telemetry formatter. It builds a serial stream of
 fixed-length minor frames: a frame sync pattern, a subframe ID counter word,
 then data words taken from an input byte stream, with the fill byte where no
 byte is ready. Words are 8 bits, sent MSB first, at a programmable bit period
-in one of four line codes. The block stands alone; the compressor's code
+in one of seven line codes. The block stands alone; the compressor's code
 bytes reach it through a FIFO that the integrator provides.
 
 Source: *Complex Format Synchronization and Decommutation* (G. A. Thom),
@@ -40,10 +40,11 @@ Block diagram
    |                bit strobe                                       |
    +-----+-----------------------------------------------------------+
          | sr_run, sr_cell_start, sr_mid, sr_bit, sr_code
-   +-----v---------------+
-   | ff_line_encoder     |---> line_out
-   | NRZ-L/M/S, Bi-phase |
-   +---------------------+
+   +-----v-----------------------+
+   | ff_line_encoder             |---> line_out
+   | NRZ-L/M/S, Bi-phase-L/M/S,  |
+   | RNRZ-L (wp_randomizer)      |
+   +-----------------------------+
 
    wp_reset_sync (rtl/common): rst_n asserts asynchronously, releases after two clk edges
 
@@ -56,8 +57,10 @@ unit                       job
                            word to the serializer, status outputs
 ``ff_serializer``          word register loaded one word ahead, shift register, phase
                            counter of the bit period, bit clock and bit strobe
-``ff_line_encoder``        NRZ-L, NRZ-M, NRZ-S and Bi-phase-L from the serial bit and its
-                           half-cell phase; the line output register
+``ff_line_encoder``        NRZ-L, NRZ-M, NRZ-S, Bi-phase-L, -M and -S and RNRZ-L from the
+                           serial bit and its half-cell phase; the line output register
+``wp_randomizer``          RNRZ-L randomizer, inside the line encoder (shared with the
+                           other blocks)
 ``wp_reset_sync``          reset synchronizer wrapper (shared with the other blocks)
 =========================  ==============================================================
 
@@ -89,9 +92,11 @@ port                     dir   width  reset  meaning
 ``cfg_sync_complement``  in    1      --     complement the sync of every frame whose ID
                                              is 0
 ``cfg_fill``             in    8      --     fill byte
-``cfg_line_code``        in    2      --     0 NRZ-L, 1 NRZ-M, 2 NRZ-S, 3 Bi-phase-L
+``cfg_line_code``        in    3      --     0 NRZ-L, 1 NRZ-M, 2 NRZ-S, 3 Bi-phase-L,
+                                             4 Bi-phase-M, 5 Bi-phase-S, 6 RNRZ-L;
+                                             7 reserved (sent as NRZ-L, flagged)
 ``cfg_bit_period``       in    16     --     clocks per bit cell; 0 means 65,536; legal
-                                             2 to 65,536, even for Bi-phase-L
+                                             2 to 65,536, even for the Bi-phase codes
 ``line_out``             out   1      0      the line-coded serial bit
 ``bit_clk``              out   1      0      bit clock for receiving equipment: low in the
                                              first half of each cell, high in the second
@@ -169,7 +174,9 @@ Legal ranges and clamping
 
 An out-of-range value is clamped at the commit edge to the nearest legal one,
 and ``frame_clamped`` is set for that frame. A clamped frame is a well-formed
-frame of the clamped length, never a frame of the wrong length.
+frame of the clamped length, never a frame of the wrong length. The one
+exception to "nearest" is the reserved line code 7: it goes to NRZ-L (0), the
+code the frame synchronizer and the bit synchronizer read it as.
 
 =========================  ==================  ==============================================
 field                      legal               out of range
@@ -179,9 +186,9 @@ field                      legal               out of range
                            (S clamped first)
 ``cfg_subframe_len``       1 to 256            0 -> 1; above 256 -> 256
 ``cfg_bit_period``         0 (= 65,536),       1 -> 2 (every code)
-                           2 to 65,535         Bi-phase-L and odd (3, 5 .. 65,535) ->
-                                               one more (4, 6 .. 65,536)
-``cfg_line_code``          0 to 3              (none)
+                           2 to 65,535         a Bi-phase code (3, 4, 5) and odd (3, 5 ..
+                                               65,535) -> one more (4, 6 .. 65,536)
+``cfg_line_code``          0 to 6              7 (reserved) -> 0 (NRZ-L)
 ``cfg_sync_pattern``,      any                 (none)
 ``cfg_fill``,
 ``cfg_sync_complement``,
@@ -205,7 +212,8 @@ Line codes
 ==========
 
 One cell per bit, P clocks long; the level is high for 1 in NRZ-L. The
-conventions are IRIG 106's:
+conventions are those of *IRIG 106 Telemetry Standards*, Chapter 4 ("Pulse
+Code Modulation Standards"):
 
 ==============  ====  ==================================================================
 code            cfg   level of a cell
@@ -215,14 +223,33 @@ NRZ-M           1     a 1 is a transition at the start of the cell, a 0 none
 NRZ-S           2     a 0 is a transition at the start of the cell, a 1 none
 Bi-phase-L      3     1 high in the first half, low in the second; 0 low then high; the
                       first half is P/2 clocks
+Bi-phase-M      4     a transition at the start of every cell; a 1 has a second
+                      transition at mid-cell (P/2 clocks in), a 0 none
+Bi-phase-S      5     a transition at the start of every cell; a 0 has a second
+                      transition at mid-cell, a 1 none
+RNRZ-L          6     NRZ-L of the randomized bit: the bit XOR stages 14 and 15 of the
+                      randomizer (see `RNRZ-L`_)
+(reserved)      7     sent as NRZ-L (clamped to 0 at the commit edge), ``frame_clamped`` set
 ==============  ====  ==================================================================
 
-The idle level is 0 (low) for every code; it is also the reset value. NRZ-M
-and NRZ-S take as their reference the line level of the previous cell, whatever
-that cell's code, or the idle level 0 when the cell follows idle (the first
-frame after reset or after an idle line). A frame that follows another without
-idle continues from the previous frame's last level, also when the line code
-changes between the two.
+The idle level is 0 (low) for every code; it is also the reset value. The
+codes whose cell depends on the line level before it (NRZ-M, NRZ-S,
+Bi-phase-M, Bi-phase-S) take as their reference the line level at the end of
+the previous cell, whatever that cell's code, or the idle level 0 when the
+cell follows idle (the first frame after reset or after an idle line). A frame
+that follows another without idle continues from the previous frame's last
+level, also when the line code changes between the two. So after idle:
+
+==============  ========================================================================
+code            first cell after idle
+==============  ========================================================================
+NRZ-L, RNRZ-L   the bit's level (RNRZ-L: the first 14 randomized bits equal the bits)
+NRZ-M           a 1 rises to 1, a 0 stays 0
+NRZ-S           a 0 rises to 1, a 1 stays 0
+Bi-phase-L      a 1 is high then low, a 0 low then high
+Bi-phase-M      rises to 1 at the cell start; a 1 falls to 0 at mid-cell, a 0 stays 1
+Bi-phase-S      rises to 1 at the cell start; a 0 falls to 0 at mid-cell, a 1 stays 1
+==============  ========================================================================
 
 The byte ``B2`` (1 0 1 1 0 0 1 0) after idle, P = 4 (one character per
 clock)::
@@ -235,10 +262,50 @@ clock)::
    NRZ-M      ‾‾‾‾‾‾‾‾____‾‾‾‾‾‾‾‾‾‾‾‾________
    NRZ-S      ____‾‾‾‾‾‾‾‾‾‾‾‾____‾‾‾‾‾‾‾‾____
    Bi-phase-L ‾‾____‾‾‾‾__‾‾____‾‾__‾‾‾‾____‾‾
+   Bi-phase-M ‾‾__‾‾‾‾__‾‾__‾‾____‾‾‾‾__‾‾____
+   Bi-phase-S ‾‾‾‾__‾‾____‾‾‾‾__‾‾__‾‾____‾‾__
+   RNRZ-L     ‾‾‾‾____‾‾‾‾‾‾‾‾________‾‾‾‾____   (first byte after idle: as NRZ-L)
 
 (Bi-phase-L, written out per cell: ``‾‾__ __‾‾ ‾‾__ ‾‾__ __‾‾ __‾‾ ‾‾__
-__‾‾``.) In NRZ-M the line starts from the idle level 0, so the first 1 is a
-rise; in NRZ-S the first 1 keeps the idle level.
+__‾‾``; Bi-phase-M: ``‾‾__ ‾‾‾‾ __‾‾ __‾‾ ____ ‾‾‾‾ __‾‾ ____``; Bi-phase-S:
+``‾‾‾‾ __‾‾ ____ ‾‾‾‾ __‾‾ __‾‾ ____ ‾‾__``.) In NRZ-M the line starts from
+the idle level 0, so the first 1 is a rise; in NRZ-S the first 1 keeps the
+idle level. In Bi-phase-M and -S the first cell starts with a rise from the
+idle level, whatever its bit.
+
+RNRZ-L
+------
+
+Code 6 sends NRZ-L of the randomized bit y = x XOR s14 XOR s15, where x is
+the cell's bit and s14, s15 are stages 14 and 15 of a 15-stage shift register
+(polynomial 1 + x^14 + x^15) that takes y at each RNRZ-L cell (the randomizer
+of *Shared wrappers: specification*, section "wp_randomizer and
+wp_derandomizer"; same equation, start state every stage 1).
+
+* **Restart**: the register is held at its start state (all ones) while the
+  line is idle, and so starts afresh with the first cell of every frame sent
+  from idle: after reset, and after each idle gap (an enable that was low at a
+  commit edge). That cell is y(0).
+* **Across frames**: frames that follow each other without idle are one
+  continuous stream for the randomizer; it is not restarted at a frame or a
+  sync. A frame's sync therefore goes out randomized, and a receiver
+  derandomizes the line before it looks for the sync.
+* It **advances only with cells sent in RNRZ-L**. A frame of another code
+  between two RNRZ-L frames (no idle) leaves the register as the last RNRZ-L
+  cell left it.
+* From the start state, stages 14 and 15 are ones for the first 14 cells, so
+  y(k) = x(k) for k = 0 to 13; from k = 14 on, y(k) = x(k) XOR y(k-14) XOR
+  y(k-15).
+
+Example: S = 3, pattern ``0x00FAF320``, the first frame after idle. The sync
+bits x and the line y (NRZ-L of y), by the equation::
+
+   cell k    0 .. 7     8 .. 15    16 .. 23
+   x         11111010   11110011   00100000     FA F3 20
+   y         11111010   11110011   00111110     FA F3 3E on the line
+
+(k = 14: 1 XOR y(0) XOR 1 = 1; k = 16: 0 XOR y(2) XOR y(1) = 0; k = 18:
+1 XOR y(4) XOR y(3) = 1; k = 19: 0 XOR y(5) XOR y(4) = 1; and so on.)
 
 Cell timing, bit clock and bit strobe
 =====================================
@@ -251,13 +318,14 @@ cell's clock number c (0 = the first clock of the cell):
   follow each other;
 * ``bit_clk`` is 0 for c < H and 1 for c >= H, with H = floor(P/2): it falls
   at the start of each cell and rises H clocks later;
-* ``line_out`` changes only at c = 0 (every code) and at c = H (Bi-phase-L,
-  its mid-cell transition; P is even there, so H = P/2 exactly).
+* ``line_out`` changes only at c = 0 (every code) and at c = H (the mid-cell
+  transition of Bi-phase-L, of a 1 in Bi-phase-M and of a 0 in Bi-phase-S; P
+  is even in the Bi-phase codes, so H = P/2 exactly).
 
 For even P the rising edge of ``bit_clk`` is in the exact middle of the cell;
 for odd P it is half a clock early: low for (P-1)/2 clocks, high for (P+1)/2.
 A receiver that samples ``line_out`` on the rising edge of ``bit_clk`` sees,
-in NRZ-L, NRZ-M and NRZ-S, the middle of every cell, at least H clocks from
+in NRZ-L, NRZ-M, NRZ-S and RNRZ-L, the middle of every cell, at least H clocks from
 the cell's start and P - H from its end. From P = 5 on, ``bit_clk`` is high
 and low for at least two clocks each.
 
@@ -276,11 +344,15 @@ Edge ``S`` starts a cell. P = 2, then P = 3::
    bit_clk     _____‾‾‾‾‾‾‾‾‾‾_____‾‾‾‾‾‾‾‾‾‾_____
    line_out    <      b7      ><      b6      ><  b5
 
-In Bi-phase-L the rising edge of ``bit_clk`` falls on the mid-cell
-transition, so a Bi-phase-L receiver recovers the bit from the line, not with
-``bit_clk``; ``bit_clk`` still marks the cells. For on-chip consumers, the line
-level in a ``bit_strobe`` cycle is the cell's level, and for Bi-phase-L its
-first half, which equals the bit.
+``bit_clk`` and ``bit_strobe`` are the same in every code: they depend on P
+only. In the Bi-phase codes the rising edge of ``bit_clk`` falls on the
+mid-cell instant, where the line may change (always in Bi-phase-L, for a 1 in
+Bi-phase-M, for a 0 in Bi-phase-S), so a Bi-phase receiver recovers the bit
+from the line, not with ``bit_clk``; ``bit_clk`` still marks the cells. For
+on-chip consumers, the line level in a ``bit_strobe`` cycle is the cell's
+level: in NRZ-L and Bi-phase-L the bit itself, in RNRZ-L the randomized bit,
+in Bi-phase-M and -S the first half-cell's level (the complement of the
+previous cell's last level).
 
 Data slots and fill
 ===================
@@ -379,16 +451,31 @@ gap                                 settled                               reason
 Bit period 65,536 in a 16-bit       ``cfg_bit_period`` = 0 means 65,536;  The whole range 2 to 65,536 fits the field;
 field                               1 is clamped to 2                     the divider stores P - 1, which is the field
                                                                           minus one modulo 65,536
-Bi-phase-L with an odd period       legal periods are even; an odd one    Equal half cells. Rounding up never makes a
-                                    is rounded up to the next even        cell shorter than asked (a receiver's
-                                    (3 -> 4, 65,535 -> 65,536),           bandwidth holds); P - 1 only gets its low
-                                    ``frame_clamped`` set                 bit set
+Bi-phase code with an odd period    legal periods are even (Bi-phase-L,   Equal half cells. Rounding up never makes a
+                                    -M and -S); an odd one is rounded up  cell shorter than asked (a receiver's
+                                    to the next even (3 -> 4, 65,535 ->   bandwidth holds); P - 1 only gets its low
+                                    65,536), ``frame_clamped`` set        bit set
+Line code 7                         reserved; sent as NRZ-L (clamped to   The frame synchronizer and the bit
+                                    0), with ``frame_clamped`` set; not   synchronizer read 7 as NRZ-L: the same
+                                    a Bi-phase code, so the period is     register value at both ends then gives a
+                                    not rounded                           line they decode; the flag still names the
+                                                                          frame whose setting was out of range
+RNRZ-L restart                      register held at all ones while the   A receiver's derandomizer synchronizes
+                                    line is idle; not restarted between   itself within 15 bits wherever the stream
+                                    frames that follow each other         starts; a restart per frame would gain it
+                                                                          nothing and break the code's continuity
+RNRZ-L register between codes       advances only with RNRZ-L cells       The register holds the randomized stream
+                                                                          actually sent; other cells are not part of
+                                                                          it
+Bi-phase-M and -S reference         level at the end of the previous      As NRZ-M and NRZ-S: the encoder's last level
+                                    cell, or idle 0                       is the reference; the first cell after idle
+                                                                          rises
 Bit clock for odd periods           low floor(P/2), high ceil(P/2)        One rule for all P; the rising edge stays
                                     clocks; rises floor(P/2) after the    at least floor(P/2) clocks from both cell
                                     cell start                            edges
-Bit clock in Bi-phase-L             same waveform as the other codes;     At P = 2 the only edges are the cell start
-                                    its rising edge is on the mid-cell    and mid-cell, both transitions in
-                                    transition                            Bi-phase-L; one waveform for all codes
+Bit clock in the Bi-phase codes     same waveform as the other codes;     At P = 2 the only edges are the cell start
+                                    its rising edge is on the mid-cell    and mid-cell, both possible transitions in
+                                    instant                               a Bi-phase code; one waveform for all codes
 Bit strobe placement                first clock of each cell              The strobe cycle's line level is the cell's
                                                                           level (the bit itself in NRZ-L and
                                                                           Bi-phase-L), ready for a consumer on clk
@@ -465,7 +552,12 @@ Line encoder
 
 One register, ``line_out``: at a cell start it takes the bit (NRZ-L,
 Bi-phase-L), its last level XOR the bit (NRZ-M) or XOR the complement of the
-bit (NRZ-S); at mid-cell in Bi-phase-L the complement of the bit; idle 0.
+bit (NRZ-S), the complement of its last level (Bi-phase-M and -S), or the
+randomizer's output (RNRZ-L); at mid-cell the complement of the bit
+(Bi-phase-L) or the complement of its last level (Bi-phase-M for a 1,
+Bi-phase-S for a 0); idle 0. ``wp_randomizer`` sits beside it: restart while
+``sr_run`` is 0, one step at each cell start of an RNRZ-L cell, input the
+cell's bit; its output is combinational and goes only into this register.
 
 Targets
 =======
@@ -477,7 +569,8 @@ bit periods from 2 to 65,536 clocks, exact    the receiver model times every cel
 and jitter-free                               strobes and line edges, at P = 2, 3, 4 and
                                               65,536 in every code, and random P
                                               (``make test BLOCK=formatter``:
-                                              ``ff_line_codes``, ``ff_random``); the bound
+                                              ``ff_line_codes``, ``ff_line_codes_new``,
+                                              ``ff_random``); the bound
                                               ``ff_line_checker`` checks every strobe interval
 the stream never stalls                       ``bit_strobe`` every P clocks across words and
                                               back-to-back frames, with the input never ready
@@ -518,7 +611,8 @@ All units: ``clk``, ``rst_n`` (from ``rs_rst_n``).
 ``ff_sequencer``: in ``in_valid``, ``in_data[7:0]``, out ``in_ready``; in all
 ``cfg_*`` ports; out ``sq_word_load`` (the word register loads at this edge),
 ``sq_word[7:0]``, ``sq_word_first`` (the word is sync byte 0 of a frame),
-``sq_period_m[15:0]`` (the committed frame's P - 1) and ``sq_line_code[1:0]``,
+``sq_period_m[15:0]`` (the committed frame's P - 1) and ``sq_line_code[2:0]``
+(the committed code, 7 already clamped to 0),
 both held from a commit to the next; in ``sr_take``, ``sr_run``,
 ``sr_begin``, ``sr_end``; out ``frame_start``, ``frame_id``,
 ``frame_clamped``, ``fill_count``, ``frames_sent``.
@@ -529,7 +623,7 @@ register takes the word register at this edge), ``sr_run`` (flop: a cell is in
 progress), ``sr_begin`` (flop: high in the clock after the take of a frame's
 first word), ``sr_end`` (flop: high in the clock after a frame's last cell),
 ``sr_cell_start``, ``sr_mid`` (phase 0 and phase H of a cell in progress),
-``sr_bit`` (the cell's bit), ``sr_code[1:0]`` (the line code of the frame in
+``sr_bit`` (the cell's bit), ``sr_code[2:0]`` (the line code of the frame in
 the shift register); out ``bit_clk``, ``bit_strobe``.
 
 ``ff_line_encoder``: in ``sr_run``, ``sr_cell_start``, ``sr_mid``, ``sr_bit``,
@@ -546,8 +640,9 @@ Tests run on fixed seeds, in Verilator (with the bound checkers and
 ``--assert``) and in Icarus (checkers left out), unless the table says
 otherwise. A cycle watchdog ends every test with a failure. Every top-level
 test checks the line with the receiver model: it samples ``line_out`` every
-clock, decodes the frame's line code (NRZ-M and NRZ-S from the idle level 0
-or the last level), rebuilds the words and frames, and checks the sync (and its
+clock, decodes the frame's line code (NRZ-M, NRZ-S, Bi-phase-M and -S from the
+idle level 0 or the last level; RNRZ-L with its own derandomizer written from
+`RNRZ-L`_, restarted where the line leaves idle), rebuilds the words and frames, and checks the sync (and its
 complement for ID 0 when on), the ID counting modulo the subframe length, the
 data bytes in the order taken with none lost or repeated, fill exactly in the
 slots whose sampling edge saw ``in_valid`` low, the frame length, the length of
@@ -557,13 +652,21 @@ outputs.
 =======================  ======================================================================
 test                     what it does
 =======================  ======================================================================
-``ff_encoder_codes``     line encoder alone: every code from idle and from both levels, random
-                         bits, mid-cell transitions, idle return
+``ff_encoder_codes``     line encoder alone: every code (0 to 6) from idle and from both levels,
+                         random bits, mid-cell transitions, idle return; RNRZ-L against the
+                         equation from the start state, restart while idle, no step in cells
+                         of another code
 ``ff_serializer_cells``  serializer alone with a word-source model: P = 2, 3, 4, 5, 65,536,
                          random; strobe, bit clock, bit order, take timing, period change at a
                          first word, stop with the word register empty
-``ff_line_codes``        top: every line code at P = 2, 3, 4 and 65,536 (field 0), and at
-                         field 1 (clamped to 2); Bi-phase-L at 3 (runs at 4)
+``ff_line_codes``        top: NRZ-L, NRZ-M, NRZ-S and Bi-phase-L (codes 0 to 3) at P = 2, 3, 4,
+                         5 and 65,536 (field 0), and at field 1 (clamped to 2); Bi-phase-L at 3
+                         and 5 (runs at 4 and 6); the B2 figure in each
+``ff_line_codes_new``    top: the same for Bi-phase-M, Bi-phase-S and RNRZ-L (codes 4 to 6),
+                         each Bi-phase code at 3 and 5 (runs at 4 and 6); code 7 (sent as NRZ-L,
+                         ``frame_clamped``); the B2 figure in each and the RNRZ-L example;
+                         RNRZ-L over back-to-back frames (no restart) and after an idle gap
+                         (restart); in Icarus P = 65,536 is skipped (run time), Verilator runs it
 ``ff_input_gaps``        top: input valid always, never valid (all fill), random gaps; bytes
                          in order, fill only where ``in_valid`` was low at the sampling edge
 ``ff_sync_lengths``      top: sync length 2, 3 and 4 with patterns that use all 32 bits,
@@ -592,8 +695,11 @@ Cover points
 ====================================================  =====================================
 cover point                                           test that hits it
 ====================================================  =====================================
-each line code at P = 2, 3, 4 and 65,536              ``ff_line_codes``
-odd P in NRZ codes; odd field in Bi-phase-L           ``ff_line_codes``, ``ff_random``
+each line code at P = 2, 3, 4 and 65,536              ``ff_line_codes``, ``ff_line_codes_new``
+odd P in NRZ codes; odd field in each Bi-phase code   ``ff_line_codes``, ``ff_line_codes_new``,
+                                                      ``ff_random``
+code 7 clamped; RNRZ-L frame after another RNRZ-L     ``ff_line_codes_new``
+frame and after idle
 sync length 2, 3, 4                                   ``ff_sync_lengths``
 complemented sync (ID 0, complementing on)            ``ff_sync_lengths``, ``ff_frame_lengths``
 frame length S + 2 for each S; 1,024                  ``ff_frame_lengths``
@@ -624,13 +730,50 @@ checker (bound)                   properties
 ``ff_line_checker``               while frames are sent, ``bit_strobe`` exactly every P
                                   clocks; ``bit_clk`` falls with each strobe and rises
                                   floor(P/2) clocks after it; ``line_out`` changes only in a
-                                  strobe clock, at mid-cell in Bi-phase-L, or into idle; idle:
+                                  strobe clock, at mid-cell in a Bi-phase code (-L, -M or
+                                  -S), or into idle; in Bi-phase-M and -S a transition at
+                                  every cell start; idle:
                                   all three 0; ``frame_start`` only with a strobe
 ``ff_serializer_checker``         the word register is full at every word end inside a frame
                                   (no underrun); no load into a full word register; the frame
                                   period and line code change only with a frame's first word;
                                   phase below P
-``ff_sequencer_checker``          slot index below the frame length; ID below the subframe
-                                  length; committed settings within their legal ranges and
-                                  unchanged between commits; one load per take
+``ff_sequencer_checker``          slot index below the frame length; ID below its frame's
+                                  subframe length; committed settings within their legal
+                                  ranges (an even period for every Bi-phase code, never code
+                                  7) and unchanged between commits; one load per take
+``ff_frame_checker``              each frame exactly its committed number of slots, 8 cells
+                                  each, and one ``in_ready`` per data slot; inside a frame the
+                                  next strobe exactly P clocks after the last, no stall;
+                                  ``line_out``, ``bit_clk`` and ``bit_strobe`` 0 whenever the
+                                  serializer was not running the clock before; every output 0
+                                  in reset
 ================================  ============================================================
+
+Formal
+------
+
+SymbiYosys harness ``formal/formatter/ff_formal_top``: the block from reset, every input free,
+the configuration changing at any clock, reset in operation; the same properties run as
+concurrent SVA in the checkers above.
+
+=========================  ===================================================================
+task                       checks
+=========================  ===================================================================
+``frame`` (abc pdr)        proved unbounded: ``in_ready`` only for a decided data slot, never
+                           two clocks in a row, never idle; the ID below its frame's subframe
+                           length; every output 0 in reset
+``cells`` (abc pdr)        proved unbounded: no underrun (the serializer stops only where the
+                           sequencer has stopped); line, bit clock and strobe 0 whenever the
+                           serializer was not running; ``frame_start`` only with a strobe
+``cover`` (smtbmc)         a data slot, a fill slot, a strobe at P = 3 and a stop, within
+                           depth 76
+``open`` (abc bmc3)        bounded only, not a proof: each frame exactly its committed number
+                           of slots and one ``in_ready`` per data slot, the next strobe exactly
+                           P clocks after the last, no stall; no failure within depth 80 from
+                           reset, with S = 2, L = 4 and P = 2 assumed (the first shortest frame
+                           at the smallest period, which ends by clock 76); abc pdr decides none
+                           of these within 400 s, nor the slot counts with P = 2 to 4 and
+                           frames of up to 7 words; the checkers run them in every Verilator
+                           test
+=========================  ===================================================================

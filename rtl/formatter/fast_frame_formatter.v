@@ -18,7 +18,7 @@ module fast_frame_formatter (
     input  wire [ 8:0] cfg_subframe_len,
     input  wire        cfg_sync_complement,
     input  wire [ 7:0] cfg_fill,
-    input  wire [ 1:0] cfg_line_code,
+    input  wire [ 2:0] cfg_line_code,
     input  wire [15:0] cfg_bit_period,
     // Serial output
     output wire        line_out,
@@ -38,7 +38,7 @@ module fast_frame_formatter (
   wire [ 7:0] sq_word;
   wire        sq_word_first;
   wire [15:0] sq_period_m;
-  wire [ 1:0] sq_line_code;
+  wire [ 2:0] sq_line_code;
 
   wire        sr_take;
   wire        sr_run;
@@ -47,7 +47,7 @@ module fast_frame_formatter (
   wire        sr_cell_start;
   wire        sr_mid;
   wire        sr_bit;
-  wire [ 1:0] sr_code;
+  wire [ 2:0] sr_code;
 
   wp_reset_sync u_reset_sync (
       .clk     (clk),

@@ -15,12 +15,16 @@ localparam integer FF_SYNC_W = 32;
 localparam integer FF_FILL_CNT_W = 10;
 localparam integer FF_STATUS_W = 16;
 
-// Line codes (cfg_line_code).
-localparam integer FF_CODE_W = 2;
-localparam [FF_CODE_W-1:0] FF_CODE_NRZL = 2'd0;
-localparam [FF_CODE_W-1:0] FF_CODE_NRZM = 2'd1;
-localparam [FF_CODE_W-1:0] FF_CODE_NRZS = 2'd2;
-localparam [FF_CODE_W-1:0] FF_CODE_BIPHL = 2'd3;
+// Line codes (cfg_line_code); code 7 is reserved and sent as NRZ-L.
+localparam integer FF_CODE_W = 3;
+localparam [FF_CODE_W-1:0] FF_CODE_NRZL = 3'd0;
+localparam [FF_CODE_W-1:0] FF_CODE_NRZM = 3'd1;
+localparam [FF_CODE_W-1:0] FF_CODE_NRZS = 3'd2;
+localparam [FF_CODE_W-1:0] FF_CODE_BIPHL = 3'd3;
+localparam [FF_CODE_W-1:0] FF_CODE_BIPHM = 3'd4;
+localparam [FF_CODE_W-1:0] FF_CODE_BIPHS = 3'd5;
+localparam [FF_CODE_W-1:0] FF_CODE_RNRZL = 3'd6;
+localparam [FF_CODE_W-1:0] FF_CODE_RESERVED = 3'd7;
 
 // Legal ranges of the frame settings; values outside are clamped at commit.
 localparam [FF_SYNC_LEN_W-1:0] FF_SYNC_LEN_MIN = 3'd2;

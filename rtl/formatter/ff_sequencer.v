@@ -17,14 +17,14 @@ module ff_sequencer (
     input  wire [ 8:0] cfg_subframe_len,
     input  wire        cfg_sync_complement,
     input  wire [ 7:0] cfg_fill,
-    input  wire [ 1:0] cfg_line_code,
+    input  wire [ 2:0] cfg_line_code,
     input  wire [15:0] cfg_bit_period,
     // Next word and the committed frame's cell settings, to the serializer
     output wire        sq_word_load,
     output wire [ 7:0] sq_word,
     output wire        sq_word_first,
     output wire [15:0] sq_period_m,
-    output wire [ 1:0] sq_line_code,
+    output wire [ 2:0] sq_line_code,
     // From the serializer
     input  wire        sr_take,
     input  wire        sr_run,
@@ -79,6 +79,8 @@ module ff_sequencer (
   wire [   FF_PERIOD_W-1:0] sq_period_raw_c;
   wire [   FF_PERIOD_W-1:0] sq_period_m_c;
   wire                      sq_period_fix_c;
+  wire                      sq_biphase_c;
+  wire [     FF_CODE_W-1:0] sq_code_c;
   wire                      sq_clamped_c;
   wire [     FF_WORD_W-1:0] sq_id_next_c;
   wire                      sq_complement_c;
@@ -132,16 +134,21 @@ module ff_sequencer (
   assign sq_last_idx_c = sq_frame_len_c[FF_INDEX_W-1:0] - 10'd1;
   assign sq_id_last_wide_c = sq_sub_len_c - 9'd1;
 
+  // The reserved code is sent as NRZ-L, as both receivers read it.
+  assign sq_code_c = (cfg_line_code == FF_CODE_RESERVED) ? FF_CODE_NRZL : cfg_line_code;
+  assign sq_biphase_c = (cfg_line_code == FF_CODE_BIPHL) | (cfg_line_code == FF_CODE_BIPHM)
+      | (cfg_line_code == FF_CODE_BIPHS);
+
   // The divider holds P - 1, which is the field minus one modulo 2^16 (0 means
   // 65,536). Setting the low bit turns P = 1 into 2 and rounds an odd
-  // Bi-phase-L period up to the next even one.
+  // Bi-phase period up to the next even one.
   assign sq_period_raw_c = cfg_bit_period - 16'd1;
   assign sq_period_fix_c = (sq_period_raw_c == {FF_PERIOD_W{1'b0}})
-      | ((cfg_line_code == FF_CODE_BIPHL) & ~sq_period_raw_c[0]);
+      | (sq_biphase_c & ~sq_period_raw_c[0]);
   assign sq_period_m_c = {sq_period_raw_c[FF_PERIOD_W-1:1], sq_period_raw_c[0] | sq_period_fix_c};
 
   assign sq_clamped_c = (sq_sync_len_c != cfg_sync_len) | (sq_frame_len_c != cfg_frame_len)
-      | (sq_sub_len_c != cfg_subframe_len) | sq_period_fix_c;
+      | (sq_sub_len_c != cfg_subframe_len) | sq_period_fix_c | (sq_code_c != cfg_line_code);
 
   // Left-align the low S words of the pattern, so that each sync slot sends
   // the top byte and shifts the rest up.
@@ -217,7 +224,7 @@ module ff_sequencer (
       sq_sync_len_q <= sq_sync_len_c;
       sq_last_idx_q <= sq_last_idx_c;
       sq_fill_q     <= cfg_fill;
-      sq_code_q     <= cfg_line_code;
+      sq_code_q     <= sq_code_c;
       sq_period_m_q <= sq_period_m_c;
       sq_clamped_q  <= sq_clamped_c;
     end

@@ -11,7 +11,7 @@ module ff_serializer (
     input  wire [ 7:0] sq_word,
     input  wire        sq_word_first,
     input  wire [15:0] sq_period_m,
-    input  wire [ 1:0] sq_line_code,
+    input  wire [ 2:0] sq_line_code,
     // To the sequencer
     output wire        sr_take,
     output wire        sr_run,
@@ -21,7 +21,7 @@ module ff_serializer (
     output wire        sr_cell_start,
     output wire        sr_mid,
     output wire        sr_bit,
-    output wire [ 1:0] sr_code,
+    output wire [ 2:0] sr_code,
     // Serial timing outputs
     output wire        bit_clk,
     output wire        bit_strobe

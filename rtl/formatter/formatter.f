@@ -2,6 +2,7 @@
 +incdir+rtl/formatter
 +incdir+rtl/common
 rtl/common/wp_reset_sync.v
+rtl/common/wp_randomizer.v
 rtl/formatter/ff_line_encoder.v
 rtl/formatter/ff_serializer.v
 rtl/formatter/ff_sequencer.v

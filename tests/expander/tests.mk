@@ -37,3 +37,4 @@ GLS_TESTS_expander  := fx_gls_reset fx_corners fx_reset
 GLS_PARAMS_expander := TAG_W:code_tag
 # Deliberate one-line RTL faults (test bugs, applied to a copy) and their eqy configurations.
 MUTANTS_expander := $(FX_T)/mutants/mutants.tsv
+MUTANTS_HANDMADE_expander := $(FX_T)/mutants/handmade.tsv

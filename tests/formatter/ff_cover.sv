@@ -15,7 +15,7 @@ module ff_cover (
     input logic        cfg_sync_complement,
     input logic [ 7:0] cfg_fill,
     input logic [31:0] cfg_sync_pattern,
-    input logic [ 1:0] cfg_line_code,
+    input logic [ 2:0] cfg_line_code,
     input logic [15:0] cfg_bit_period,
     input logic        sq_commit,
     input logic        sq_stop,
@@ -42,6 +42,12 @@ module ff_cover (
   logic              cv_len_clamp;
   logic              cv_sub_clamp;
   logic              cv_p_clamp;
+  logic              cv_biphase;
+  // An RNRZ-L cell sent since the line last left idle (the randomizer has stepped).
+  logic              cv_rz_stepped_q;
+  // Line code of the frame committed last and of the frame on the line (7 sent as 6).
+  logic [       2:0] cv_next_code_q;
+  logic [       2:0] cv_line_code_q;
   // The settings of the last commit, and whether one was made since reset.
   logic              cv_have_q;
   logic [       2:0] cv_field_s_q;
@@ -50,7 +56,7 @@ module ff_cover (
   logic              cv_comp_q;
   logic [       7:0] cv_fill_q;
   logic [      31:0] cv_pattern_q;
-  logic [       1:0] cv_code_q;
+  logic [       2:0] cv_code_q;
   logic [      15:0] cv_field_p_q;
   logic [       2:0] cv_s_q;
   // Slot of the line: cells since frame_start, of the frame whose sync length is cv_line_s_q.
@@ -78,7 +84,9 @@ module ff_cover (
   assign cv_sub        = (cfg_subframe_len == 9'd0) ? 9'd1 :
       (cfg_subframe_len > 9'd256) ? 9'd256 : cfg_subframe_len;
   assign cv_field_p = (cfg_bit_period == 16'd0) ? 17'h10000 : {1'b0, cfg_bit_period};
-  assign cv_p_clamp = cv_field_p == 17'd1 || (cfg_line_code == FF_CODE_BIPHL && cv_field_p[0]);
+  assign cv_biphase = cfg_line_code == FF_CODE_BIPHL || cfg_line_code == FF_CODE_BIPHM ||
+      cfg_line_code == FF_CODE_BIPHS;
+  assign cv_p_clamp = cv_field_p == 17'd1 || (cv_biphase && cv_field_p[0]);
   assign cv_p = (cv_field_p == 17'd1) ? 17'd2 : cv_field_p + {16'd0, cv_p_clamp};
   assign cv_b2b = sq_commit && sr_run && cv_have_q;
 
@@ -89,25 +97,34 @@ module ff_cover (
 
   always @(posedge clk or negedge rs_rst_n) begin
     if (!rs_rst_n) begin
-      cv_have_q      <= 1'b0;
-      cv_field_s_q   <= 3'd0;
-      cv_field_l_q   <= 11'd0;
-      cv_field_sub_q <= 9'd0;
-      cv_comp_q      <= 1'b0;
-      cv_fill_q      <= 8'h00;
-      cv_pattern_q   <= 32'd0;
-      cv_code_q      <= 2'd0;
-      cv_field_p_q   <= 16'd0;
-      cv_s_q         <= 3'd2;
-      cv_next_s_q    <= 3'd2;
-      cv_line_s_q    <= 3'd2;
-      cv_cells_q     <= 14'd0;
-      cv_frame_q     <= 1'b0;
-      cv_comp_next_q <= 1'b0;
-      cv_taken_q     <= 11'd0;
-      cv_fills_q     <= 11'd0;
-      cv_stopped_q   <= 1'b0;
+      cv_have_q       <= 1'b0;
+      cv_field_s_q    <= 3'd0;
+      cv_field_l_q    <= 11'd0;
+      cv_field_sub_q  <= 9'd0;
+      cv_comp_q       <= 1'b0;
+      cv_fill_q       <= 8'h00;
+      cv_pattern_q    <= 32'd0;
+      cv_code_q       <= 3'd0;
+      cv_field_p_q    <= 16'd0;
+      cv_s_q          <= 3'd2;
+      cv_next_s_q     <= 3'd2;
+      cv_line_s_q     <= 3'd2;
+      cv_cells_q      <= 14'd0;
+      cv_frame_q      <= 1'b0;
+      cv_comp_next_q  <= 1'b0;
+      cv_taken_q      <= 11'd0;
+      cv_fills_q      <= 11'd0;
+      cv_stopped_q    <= 1'b0;
+      cv_rz_stepped_q <= 1'b0;
+      cv_next_code_q  <= 3'd0;
+      cv_line_code_q  <= 3'd0;
     end else begin
+      if (sq_commit) cv_next_code_q <= (cfg_line_code == 3'd7) ? 3'd0 : cfg_line_code;
+      if (frame_start) cv_line_code_q <= cv_next_code_q;
+      if (!sr_run && !bit_strobe) cv_rz_stepped_q <= 1'b0;
+      else if (bit_strobe && !frame_start && cv_line_code_q == FF_CODE_RNRZL)
+        cv_rz_stepped_q <= 1'b1;
+      else if (frame_start && cv_next_code_q == FF_CODE_RNRZL) cv_rz_stepped_q <= 1'b1;
       if (sq_commit) begin
         cv_have_q      <= 1'b1;
         cv_field_s_q   <= cfg_sync_len;
@@ -165,59 +182,117 @@ module ff_cover (
 
   // Each line code at P = 2, 3, 4 and 65,536; for Bi-phase-L "3" is the field, which runs at 4.
   cp_nrzl_p2 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd0 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd0 &&
       cv_p == 17'd2);
   cp_nrzl_p3 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd0 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd0 &&
       cv_p == 17'd3);
   cp_nrzl_p4 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd0 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd0 &&
       cv_p == 17'd4);
   cp_nrzl_p65536 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd0 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd0 &&
       cv_p == 17'h10000);
   cp_nrzm_p2 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd1 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd1 &&
       cv_p == 17'd2);
   cp_nrzm_p3 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd1 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd1 &&
       cv_p == 17'd3);
   cp_nrzm_p4 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd1 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd1 &&
       cv_p == 17'd4);
   cp_nrzm_p65536 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd1 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd1 &&
       cv_p == 17'h10000);
   cp_nrzs_p2 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd2 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd2 &&
       cv_p == 17'd2);
   cp_nrzs_p3 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd2 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd2 &&
       cv_p == 17'd3);
   cp_nrzs_p4 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd2 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd2 &&
       cv_p == 17'd4);
   cp_nrzs_p65536 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd2 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd2 &&
       cv_p == 17'h10000);
   cp_biphl_p2 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd3 &&
       cv_p == 17'd2);
   cp_biphl_field3 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd3 &&
       cv_field_p == 17'd3);
   cp_biphl_p4 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd3 &&
       cv_p == 17'd4);
   cp_biphl_p65536 :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd3 &&
       cv_p == 17'h10000);
 
+  cp_biphm_p2 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd4 &&
+      cv_p == 17'd2);
+  cp_biphm_field3 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd4 &&
+      cv_field_p == 17'd3);
+  cp_biphm_p4 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd4 &&
+      cv_p == 17'd4);
+  cp_biphm_p65536 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd4 &&
+      cv_p == 17'h10000);
+  cp_biphs_p2 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd5 &&
+      cv_p == 17'd2);
+  cp_biphs_field3 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd5 &&
+      cv_field_p == 17'd3);
+  cp_biphs_p4 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd5 &&
+      cv_p == 17'd4);
+  cp_biphs_p65536 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd5 &&
+      cv_p == 17'h10000);
+  cp_rnrzl_p2 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd6 &&
+      cv_p == 17'd2);
+  cp_rnrzl_p3 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd6 &&
+      cv_p == 17'd3);
+  cp_rnrzl_p4 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd6 &&
+      cv_p == 17'd4);
+  cp_rnrzl_p65536 :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd6 &&
+      cv_p == 17'h10000);
+  // Code 7 is reserved and sent as NRZ-L; RNRZ-L restarts after idle and runs on across frames.
+  cp_code7_clamped :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd7);
+  cp_rnrzl_after_idle :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && !sr_run &&
+      cfg_line_code == 3'd6);
+  cp_rnrzl_after_rnrzl :
+  cover property (@(posedge clk) disable iff (cv_off) cv_b2b && cv_code_q == 3'd6 &&
+      cfg_line_code == 3'd6);
+  cp_rnrzl_after_other_code :
+  cover property (@(posedge clk) disable iff (cv_off) cv_b2b && cv_code_q != 3'd6 &&
+      cfg_line_code == 3'd6 && cv_rz_stepped_q);
+  cp_odd_field_biphm :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd4 &&
+      cv_field_p[0]);
+  cp_odd_field_biphs :
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd5 &&
+      cv_field_p[0]);
+  cp_code_change_mark_space :
+  cover property (@(posedge clk) disable iff (cv_off) cv_b2b && cfg_line_code != cv_code_q &&
+      (cfg_line_code == 3'd4 || cfg_line_code == 3'd5));
+
   cp_odd_period_nrz :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code != 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code != 3'd3 &&
       cv_p[0]);
   cp_odd_field_biphl :
-  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 2'd3 &&
+  cover property (@(posedge clk) disable iff (cv_off) sq_commit && cfg_line_code == 3'd3 &&
       cv_field_p[0]);
 
   cp_sync_len_2 :
@@ -263,7 +338,7 @@ module ff_cover (
 
   cp_code_change_back_to_back :
   cover property (@(posedge clk) disable iff (cv_off) cv_b2b && cfg_line_code != cv_code_q &&
-      (cfg_line_code == 2'd1 || cfg_line_code == 2'd2));
+      (cfg_line_code == 3'd1 || cfg_line_code == 3'd2));
 
   cp_change_sync_pattern :
   cover property (@(posedge clk) cv_changed_q[0]);

@@ -12,7 +12,7 @@ module ff_line_checker (
     input logic        frame_start,
     input logic        sr_begin,
     input logic [15:0] sq_period_m,
-    input logic [ 1:0] sr_code
+    input logic [ 2:0] sr_code
 );
   `include "ff_defs.vh"
 
@@ -27,9 +27,9 @@ module ff_line_checker (
 
   // Period and code of the frame about to start, of the cell in the previous clock.
   logic [16:0] lc_next_per_q;
-  logic [ 1:0] lc_next_code_q;
+  logic [ 2:0] lc_next_code_q;
   logic [16:0] lc_per_q;
-  logic [ 1:0] lc_code_q;
+  logic [ 2:0] lc_code_q;
   logic [16:0] lc_ph_q;
   logic        lc_run_q;
   logic        lc_line_q;
@@ -37,19 +37,22 @@ module ff_line_checker (
   logic        lc_in_cell;
   logic [16:0] lc_phase;
   logic [16:0] lc_per;
-  logic [ 1:0] lc_code;
+  logic [ 2:0] lc_code;
+  logic        lc_biphase;
 
   assign lc_in_cell = bit_strobe || (lc_run_q && lc_ph_q + 17'd1 < lc_per_q);
-  assign lc_phase   = bit_strobe ? 17'd0 : lc_ph_q + 17'd1;
-  assign lc_per     = (bit_strobe && frame_start) ? lc_next_per_q : lc_per_q;
-  assign lc_code    = (bit_strobe && frame_start) ? lc_next_code_q : lc_code_q;
+  assign lc_phase = bit_strobe ? 17'd0 : lc_ph_q + 17'd1;
+  assign lc_per = (bit_strobe && frame_start) ? lc_next_per_q : lc_per_q;
+  assign lc_code = (bit_strobe && frame_start) ? lc_next_code_q : lc_code_q;
+  assign lc_biphase = lc_code == FF_CODE_BIPHL || lc_code == FF_CODE_BIPHM ||
+      lc_code == FF_CODE_BIPHS;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lc_next_per_q  <= 17'd2;
-      lc_next_code_q <= 2'd0;
+      lc_next_code_q <= 3'd0;
       lc_per_q       <= 17'd2;
-      lc_code_q      <= 2'd0;
+      lc_code_q      <= 3'd0;
       lc_ph_q        <= 17'd0;
       lc_run_q       <= 1'b0;
       lc_line_q      <= 1'b0;
@@ -93,7 +96,7 @@ module ff_line_checker (
 
   a_line_edges :
   assert property (@(posedge clk) disable iff (lc_off) lc_in_cell && !bit_strobe &&
-      line_out != lc_line_q |-> lc_code == FF_CODE_BIPHL && lc_phase == (lc_per >> 1))
+      line_out != lc_line_q |-> lc_biphase && lc_phase == (lc_per >> 1))
   else $error("ff_line_checker: a_line_edges: line_out changed inside a cell");
 
   a_idle_low :
@@ -102,8 +105,13 @@ module ff_line_checker (
   else $error("ff_line_checker: a_idle_low: line, bit clock or strobe high while idle");
 
   a_biphase_even :
-  assert property (@(posedge clk) disable iff (lc_off) lc_in_cell && lc_code == FF_CODE_BIPHL |->
-      !lc_per[0])
-  else $error("ff_line_checker: a_biphase_even: Bi-phase-L cell of odd length");
+  assert property (@(posedge clk) disable iff (lc_off) lc_in_cell && lc_biphase |-> !lc_per[0])
+  else $error("ff_line_checker: a_biphase_even: Bi-phase cell of odd length");
+
+  // Bi-phase-M and -S: a transition at the start of every cell, from idle too.
+  a_mark_space_edge :
+  assert property (@(posedge clk) disable iff (lc_off) bit_strobe &&
+      (lc_code == FF_CODE_BIPHM || lc_code == FF_CODE_BIPHS) |-> line_out != lc_line_q)
+  else $error("ff_line_checker: a_mark_space_edge: no transition at a Bi-phase-M or -S cell start");
 
 endmodule

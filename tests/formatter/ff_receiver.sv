@@ -1,7 +1,8 @@
 // ff_receiver.sv: receiver model of the fast_frame_formatter line, written from the specification.
 // Predicts each frame from the configuration seen at its commit edge and the input seen at each
-// sampling edge; decodes line_out in the frame's line code and checks words, cell timing, the
-// strobes, in_ready and the status outputs at every clock. Plain module: both simulators.
+// sampling edge; decodes line_out in the frame's line code (RNRZ-L with its own derandomizer of
+// 1 + x^14 + x^15) and checks words, cell timing, the strobes, in_ready and the status outputs
+// at every clock. Plain module: both simulators.
 module ff_receiver (
     input wire        clk,
     input wire        rst_n,
@@ -15,7 +16,7 @@ module ff_receiver (
     input wire [ 8:0] cfg_subframe_len,
     input wire        cfg_sync_complement,
     input wire [ 7:0] cfg_fill,
-    input wire [ 1:0] cfg_line_code,
+    input wire [ 2:0] cfg_line_code,
     input wire [15:0] cfg_bit_period,
     input wire        line_out,
     input wire        bit_clk,
@@ -30,6 +31,13 @@ module ff_receiver (
   localparam integer CODE_NRZM = 1;
   localparam integer CODE_NRZS = 2;
   localparam integer CODE_BIPHL = 3;
+  localparam integer CODE_BIPHM = 4;
+  localparam integer CODE_BIPHS = 5;
+  localparam integer CODE_RNRZL = 6;
+  localparam integer CODE_RESERVED = 7;
+  localparam integer CODES = 7;
+  // Derandomizer start state: every stage 1.
+  localparam [14:0] DZ_START = 15'h7fff;
   localparam integer MAX_WORDS = 1024;
   // Errors printed in full; the rest are only counted.
   localparam integer PRINT_LIMIT = 8;
@@ -45,9 +53,13 @@ module ff_receiver (
   integer rx_fill_slots;
   integer rx_cells;
   integer rx_resets;
-  integer rx_frames_code[0:3];
+  integer rx_frames_code[0:CODES-1];
   // Frames received per line code at P = 2, 3, 4, 65,536 (index 0 to 3) and odd P (index 4).
-  integer rx_frames_cp[0:19];
+  integer rx_frames_cp[0:5*CODES-1];
+  integer rx_code7_frames;  // frames committed with line code 7 (reserved, sent as NRZ-L)
+  integer rx_rnrz_restarts;  // RNRZ-L frames sent from idle: the derandomizer restarted
+  integer rx_rnrz_continued;  // RNRZ-L frames that followed a frame without idle
+  integer rx_rnrz_resumed;  // RNRZ-L frames after a frame of another code, no idle between
   integer rx_sync_len_seen[0:4];
   integer rx_complemented;
   integer rx_min_frames[0:4];  // frames of length S + 2, per S
@@ -98,6 +110,11 @@ module ff_receiver (
   integer cu_phase;
   integer cu_cell;
   reg cu_level;
+  // Level of the second half-cell: the cell's level, or its mid-cell transition's result.
+  reg cu_second;
+  // The derandomizer: the last 15 randomized bits of RNRZ-L cells, stage 1 in bit 0.
+  reg [14:0] rx_dz_state;
+  reg rx_rnrz_seen;  // an RNRZ-L cell since the derandomizer's restart
 
   reg nx_on;
   integer nx_start;
@@ -146,6 +163,7 @@ module ff_receiver (
   integer sub_len;
   integer period;
   reg clamped;
+  integer code;
   integer index;
 
   task automatic rx_error(input string what);
@@ -177,17 +195,19 @@ module ff_receiver (
     rx_sub1_frames    = 0;
     rx_sub256_wraps   = 0;
     rx_sent_saturated = 0;
+    rx_code7_frames   = 0;
+    rx_rnrz_restarts  = 0;
+    rx_rnrz_continued = 0;
+    rx_rnrz_resumed   = 0;
     rx_last_idle_gap  = -1;
     rx_min_idle_gap   = 1 << 30;
     rx_commit_due     = -1;
     rx_last_p         = 0;
     rx_last_code      = 0;
     rx_last_len       = 0;
-    for (index = 0; index < 4; index = index + 1) begin
-      rx_frames_code[index]   = 0;
-      rx_reset_in_slot[index] = 0;
-    end
-    for (index = 0; index < 20; index = index + 1) rx_frames_cp[index] = 0;
+    for (index = 0; index < 4; index = index + 1) rx_reset_in_slot[index] = 0;
+    for (index = 0; index < CODES; index = index + 1) rx_frames_code[index] = 0;
+    for (index = 0; index < 5 * CODES; index = index + 1) rx_frames_cp[index] = 0;
     for (index = 0; index < 5; index = index + 1) begin
       rx_sync_len_seen[index] = 0;
       rx_min_frames[index]    = 0;
@@ -214,6 +234,8 @@ module ff_receiver (
     rx_commit_due  = -1;
     rx_last_end    = -1;
     rx_skip        = 0;
+    rx_dz_state    = DZ_START;
+    rx_rnrz_seen   = 1'b0;
   endtask
 
   always @(negedge rst_n) rx_rst_count = rx_rst_count + 1;
@@ -268,17 +290,24 @@ module ff_receiver (
       sub_len = 256;
       clamped = 1'b1;
     end
+    code = {29'd0, cfg_line_code};
+    if (code == CODE_RESERVED) begin
+      code            = CODE_NRZL;
+      clamped         = 1'b1;
+      rx_code7_frames = rx_code7_frames + 1;
+    end
     if (period == 1) begin
       period  = 2;
       clamped = 1'b1;
-    end else if ({30'd0, cfg_line_code} == CODE_BIPHL && period % 2 == 1) begin
+    end else if ((code == CODE_BIPHL || code == CODE_BIPHM || code == CODE_BIPHS) &&
+                 period % 2 == 1) begin
       period  = period + 1;
       clamped = 1'b1;
     end
     nx_on         = 1'b1;
     nx_start      = start;
     nx_p          = period;
-    nx_code       = {30'd0, cfg_line_code};
+    nx_code       = code;
     nx_s          = sync_len;
     nx_l          = frame_len;
     nx_sub        = sub_len;
@@ -296,7 +325,7 @@ module ff_receiver (
                            (sync_len == 3) ? 32'h00ff_ffff : 32'h0000_ffff);
     rx_commits   = rx_commits + 1;
     rx_last_p    = period;
-    rx_last_code = {30'd0, cfg_line_code};
+    rx_last_code = code;
     rx_last_len  = frame_len;
   endtask
 
@@ -331,6 +360,24 @@ module ff_receiver (
     cu_on = 1'b0;
   endtask
 
+  // A bit of the frame on the line, decoded in its cell (at the start, or at mid-cell in
+  // Bi-phase-M and -S): into the word, and the word checked at its last bit.
+  task automatic rx_take_bit(input reg bit_in);
+    cu_rx_word[bit_index] = bit_in;
+    if (bit_index == 0) begin
+      exp_word = rx_expected_word(slot);
+      if (slot > cu_s && !cu_word_set[slot])
+        rx_error($sformatf("data slot %0d was never sampled", slot));
+      else if (cu_rx_word != exp_word)
+        rx_error(
+            $sformatf(
+            "slot %0d of frame ID %0d: word %02h, expected %02h", slot, cu_id, cu_rx_word, exp_word
+            ));
+      if (slot > cu_s && cu_word_data[slot]) rx_data_sent = rx_data_sent + 1;
+      cu_words_seen = cu_words_seen + 1;
+    end
+  endtask
+
   always @(posedge clk) begin
     rx_edge = rx_edge + 1;
     col     = rx_edge - 1;
@@ -348,8 +395,8 @@ module ff_receiver (
                  cu_phase != cu_p - 1 &&
         col + 1 != rx_commit_due && rst_n && rx_rst_count == rx_rst_seen &&
         {line_out, bit_clk, bit_strobe, frame_start, in_ready, frame_id, frame_clamped,
-         fill_count, frames_sent} === {((cu_code == CODE_BIPHL && cu_phase >= cu_h) ?
-                                        ~cu_level : cu_level), cu_phase >= cu_h, 3'b000,
+         fill_count, frames_sent} === {((cu_phase >= cu_h) ? cu_second : cu_level),
+                                       cu_phase >= cu_h, 3'b000,
                                        ex_frame_id, ex_clamped, ex_fill_count[9:0],
                                        ex_frames_sent[15:0]}) begin
       // A clock inside a cell with no edge due and every output as expected: the long
@@ -395,7 +442,15 @@ module ff_receiver (
             rx_last_idle_gap = col - rx_last_end;
             if (rx_last_idle_gap < rx_min_idle_gap) rx_min_idle_gap = rx_last_idle_gap;
           end
+          // The randomizer is held at its start state while the line is idle.
+          rx_dz_state  = DZ_START;
+          rx_rnrz_seen = 1'b0;
+          if (nx_code == CODE_RNRZL) rx_rnrz_restarts = rx_rnrz_restarts + 1;
         end else begin
+          if (nx_code == CODE_RNRZL && cu_code == CODE_RNRZL)
+            rx_rnrz_continued = rx_rnrz_continued + 1;
+          if (nx_code == CODE_RNRZL && cu_code != CODE_RNRZL && rx_rnrz_seen)
+            rx_rnrz_resumed = rx_rnrz_resumed + 1;
           if (nx_code != cu_code) rx_code_changes = rx_code_changes + 1;
           if (nx_id == 0 && cu_id != 0) rx_id_wraps = rx_id_wraps + 1;
           if (nx_id == 0 && cu_id == 255) rx_sub256_wraps = rx_sub256_wraps + 1;
@@ -449,28 +504,29 @@ module ff_receiver (
           case (cu_code)
             CODE_NRZM: bit_value = level ^ rx_prev_line;
             CODE_NRZS: bit_value = ~(level ^ rx_prev_line);
+            CODE_RNRZL: begin
+              // y XOR stages 14 and 15 of the received randomized bits gives the bit back.
+              bit_value    = level ^ rx_dz_state[13] ^ rx_dz_state[14];
+              rx_dz_state  = {rx_dz_state[13:0], level};
+              rx_rnrz_seen = 1'b1;
+            end
             default:   bit_value = level;
           endcase
-          cu_level              = level;
-          cu_rx_word[bit_index] = bit_value;
-          rx_cells              = rx_cells + 1;
-          if (bit_index == 0) begin
-            exp_word = rx_expected_word(slot);
-            if (slot > cu_s && !cu_word_set[slot])
-              rx_error($sformatf("data slot %0d was never sampled", slot));
-            else if (cu_rx_word != exp_word)
-              rx_error($sformatf(
-                       "slot %0d of frame ID %0d: word %02h, expected %02h",
-                       slot,
-                       cu_id,
-                       cu_rx_word,
-                       exp_word
-                       ));
-            if (slot > cu_s && cu_word_data[slot]) rx_data_sent = rx_data_sent + 1;
-            cu_words_seen = cu_words_seen + 1;
-          end
+          // Bi-phase-M and -S: a transition at the start of every cell; the bit at mid-cell.
+          if ((cu_code == CODE_BIPHM || cu_code == CODE_BIPHS) && level === rx_prev_line)
+            rx_error($sformatf("no transition at the start of a cell, code %0d", cu_code));
+          cu_level  = level;
+          cu_second = (cu_code == CODE_BIPHL) ? ~level : level;
+          rx_cells  = rx_cells + 1;
+          if (cu_code != CODE_BIPHM && cu_code != CODE_BIPHS) rx_take_bit(bit_value);
+        end else if (phase == cu_h && (cu_code == CODE_BIPHM || cu_code == CODE_BIPHS)) begin
+          // A mid-cell transition is a 1 in Bi-phase-M and a 0 in Bi-phase-S.
+          if ($isunknown(line_out)) rx_error("line_out unknown");
+          cu_second = line_out;
+          bit_value = (cu_code == CODE_BIPHM) ? (line_out != cu_level) : (line_out == cu_level);
+          rx_take_bit(bit_value);
         end else begin
-          exp_line = (cu_code == CODE_BIPHL && phase >= cu_h) ? ~cu_level : cu_level;
+          exp_line = (phase >= cu_h) ? cu_second : cu_level;
           if (line_out !== exp_line)
             rx_error($sformatf(
                      "line_out %b in clock %0d of a cell of %0d, code %0d",

@@ -12,7 +12,7 @@ module ff_serializer_checker (
     input logic        sr_word_first_q,
     input logic [15:0] sr_phase_q,
     input logic [15:0] sr_period_m_q,
-    input logic [ 1:0] sr_code_q,
+    input logic [ 2:0] sr_code_q,
     input logic        sq_run_q
 );
 

@@ -1,8 +1,8 @@
 // tb_fast_frame_formatter.sv: self-checking top-level testbench of fast_frame_formatter.
-// +test=ff_line_codes|ff_input_gaps|ff_sync_lengths|ff_frame_lengths|ff_config_change|
-// ff_config_clamp|ff_enable|ff_reset|ff_random|ff_xinit, +seed=<n>. Every frame is checked by
-// ff_receiver from the configuration and the input this bench drives; the bench adds directed
-// checks of the specification's figures and the input stream's accounting.
+// +test=ff_line_codes|ff_line_codes_new|ff_input_gaps|ff_sync_lengths|ff_frame_lengths|
+// ff_config_change|ff_config_clamp|ff_enable|ff_reset|ff_random|ff_xinit, +seed=<n>. Every frame
+// is checked by ff_receiver from the configuration and the input this bench drives; the bench adds
+// directed checks of the specification's figures and the input stream's accounting.
 module tb_fast_frame_formatter;
 
   // ---------------------------------------------------------------- ports
@@ -18,7 +18,7 @@ module tb_fast_frame_formatter;
   reg  [ 8:0] cfg_subframe_len;
   reg         cfg_sync_complement;
   reg  [ 7:0] cfg_fill;
-  reg  [ 1:0] cfg_line_code;
+  reg  [ 2:0] cfg_line_code;
   reg  [15:0] cfg_bit_period;
   wire        line_out;
   wire        bit_clk;
@@ -101,9 +101,19 @@ module tb_fast_frame_formatter;
   reg            tb_cap_armed;
   integer        tb_cap_count;
   reg     [31:0] tb_cap_line;
+  // Set in the Verilator builds, which run the longest phases.
+`ifdef VERILATOR
+  localparam reg TB_VERILATOR = 1'b1;
+`else
+  localparam reg TB_VERILATOR = 1'b0;
+`endif
+  // Line level at each strobe of the first 24 cells of a frame, for the RNRZ-L example.
+  reg            tb_cells_armed;
+  integer        tb_cells_count;
+  reg     [23:0] tb_cells_line;
   // Cover counters of the bench.
-  integer        tb_cov_field                                             [0:7];
-  integer        tb_cov_when                                              [0:2];
+  integer        tb_cov_field       [0:7];
+  integer        tb_cov_when        [0:2];
   integer        tb_cov_pulse;
   integer        tb_cov_short_reset;
 
@@ -193,7 +203,7 @@ module tb_fast_frame_formatter;
     cfg_subframe_len    = sub_len[8:0];
     cfg_sync_complement = complement;
     cfg_fill            = tb_fill_byte();
-    cfg_line_code       = code[1:0];
+    cfg_line_code       = code[2:0];
     cfg_bit_period      = period[15:0];
   endtask
 
@@ -327,6 +337,17 @@ module tb_fast_frame_formatter;
 
   // ---------------------------------------------------------------- line capture
   always @(posedge clk) begin
+    if (tb_cells_armed && frame_start === 1'b1) begin
+      tb_cells_armed = 1'b0;
+      tb_cells_count = 1;
+      tb_cells_line  = {23'd0, line_out};
+    end else if (tb_cells_count > 0 && tb_cells_count < 24 && bit_strobe === 1'b1) begin
+      tb_cells_line  = {tb_cells_line[22:0], line_out};
+      tb_cells_count = tb_cells_count + 1;
+    end
+  end
+
+  always @(posedge clk) begin
     if (tb_cap_armed && frame_start === 1'b1) begin
       tb_cap_armed = 1'b0;
       tb_cap_count = 1;
@@ -340,14 +361,34 @@ module tb_fast_frame_formatter;
   // ---------------------------------------------------------------- tests
   // The specification's "Line codes" figure: the byte B2 after idle at P = 4, one bit per clock
   // of the 32 clocks, first clock in the MSB, typed from the figure.
+  // Code 7 is reserved and sent as NRZ-L (flagged); RNRZ-L's first byte after idle is too.
   function [31:0] tb_b2_wave(input integer code);
     case (code)
       0:       tb_b2_wave = 32'hf0ff_00f0;
       1:       tb_b2_wave = 32'hff0f_ff00;
       2:       tb_b2_wave = 32'h0fff_0ff0;
-      default: tb_b2_wave = 32'hc3cc_33c3;
+      3:       tb_b2_wave = 32'hc3cc_33c3;
+      4:       tb_b2_wave = 32'hcf33_0f30;
+      5:       tb_b2_wave = 32'hf30f_330c;
+      default: tb_b2_wave = 32'hf0ff_00f0;
     endcase
   endfunction
+
+  // The specification's RNRZ-L example: S = 3, pattern 00FAF320, the first frame after idle;
+  // the line's first 24 cells carry FA F3 3E, typed from the example.
+  task automatic tb_rnrz_example_check();
+    tb_wait_idle();
+    tb_cells_armed = 1'b1;
+    tb_cells_count = 0;
+    tb_cfg(1'b1, 32'h00fa_f320, 3, 6, 4, 1'b0, 6, 2);
+    tb_wait_commits(1);
+    cfg_enable = 1'b0;
+    while (tb_cells_count < 24) tb_edge();
+    if (tb_cells_line != 24'hfaf33e) begin
+      $display("ERROR: RNRZ-L example: line %06h, example FAF33E", tb_cells_line);
+      tb_fail("rnrz_example");
+    end
+  endtask
 
   // A frame from idle whose first word is B2, checked clock by clock against the figure.
   task automatic tb_b2_check(input integer code);
@@ -408,6 +449,55 @@ module tb_fast_frame_formatter;
     end
     tb_require(u_rx.rx_code_changes, "code_change_back_to_back");
     tb_require(u_rx.rx_clamped, "clamped_period");
+  endtask
+
+  // The codes added after ff_line_codes (Bi-phase-M, Bi-phase-S, RNRZ-L and the reserved 7),
+  // with the same periods and checks; a test of its own keeps each run short.
+  task automatic run_ff_line_codes_new();
+    integer code;
+    integer step;
+    integer period;
+    // Periods per code: 2, 3, 4, 5, field 1 (runs at 2), and field 0 (65,536) once; the
+    // Bi-phase codes run 3 and 5 at 4 and 6. Code 7 is reserved and sent as NRZ-L.
+    tb_src_mode = SRC_GAPS;
+    tb_src_pct  = 50;
+    for (code = 4; code < 8; code = code + 1) tb_b2_check(code);
+    tb_rnrz_example_check();
+    for (code = 4; code < 8; code = code + 1) begin
+      // Every other code starts from idle; the others follow the last code back to back.
+      if (code % 2 == 1) tb_wait_idle();
+      for (step = 0; step < 6; step = step + 1) begin
+        period = (step == 5) ? 0 : (step == 4) ? 1 : step + 2;
+        tb_draw();
+        // Code 7 (clamped) once, at P = 2. P = 65,536 runs only where TB_VERILATOR is set: in
+        // Icarus three such frames take minutes.
+        if ((code != 7 || step == 0) && !(step == 5 && !TB_VERILATOR)) begin
+          tb_cfg(1'b1, tb_rw(0), (step == 5) ? 2 : 2 + tb_rb(1, 3), (step == 5) ? 4 : 7 + tb_rb(2, 6
+                 ), 3, 1'b1, code, period);
+          // P = 65,536 for one frame only: a minimum frame of 32 cells is 2,097,152 clocks.
+          tb_wait_commits((step == 5) ? 1 : 3);
+        end
+      end
+      cfg_bit_period = 16'd3;
+      cfg_frame_len  = 11'd6;
+    end
+    tb_end_check();
+    for (code = 4; code < 7; code = code + 1) begin
+      tb_require(u_rx.rx_frames_cp[5*code], $sformatf("code%0d_p2", code));
+      tb_require(u_rx.rx_frames_cp[5*code+2], $sformatf("code%0d_p4", code));
+      if (TB_VERILATOR) tb_require(u_rx.rx_frames_cp[5*code+3], $sformatf("code%0d_p65536", code));
+      if (code == 6) begin
+        tb_require(u_rx.rx_frames_cp[5*code+1], $sformatf("code%0d_p3", code));
+        tb_require(u_rx.rx_frames_cp[5*code+4], $sformatf("code%0d_odd", code));
+      end
+    end
+    tb_require(u_rx.rx_code_changes, "code_change_back_to_back");
+    tb_require(u_rx.rx_clamped, "clamped_period");
+    tb_require(u_rx.rx_code7_frames, "code7_clamped");
+    tb_require(u_rx.rx_rnrz_restarts, "rnrz_restart_from_idle");
+    tb_require(u_rx.rx_rnrz_continued, "rnrz_back_to_back");
+    if (!TB_VERILATOR)
+      $display("INFO: P = 65,536 for codes 4 to 6 not run in this simulator (Verilator runs only)");
   endtask
 
   task automatic run_ff_input_gaps();
@@ -517,7 +607,8 @@ module tb_fast_frame_formatter;
       cfg_subframe_len = (cfg_subframe_len > 9'd5) ? 9'd2 : cfg_subframe_len + 9'd2;
     if (field == 4 || field == 8) cfg_sync_complement = !cfg_sync_complement;
     if (field == 5 || field == 8) cfg_fill = cfg_fill ^ (value[15:8] | 8'h01);
-    if (field == 6 || field == 8) cfg_line_code = cfg_line_code + 2'd1 + {1'b0, value[16]};
+    if (field == 6 || field == 8)
+      cfg_line_code = {1'b0, cfg_line_code[1:0] + 2'd1 + {1'b0, value[16]}};
     if (field == 7 || field == 8)
       cfg_bit_period = (cfg_bit_period > 16'd5) ? 16'd2 : cfg_bit_period + 16'd1;
     if (field < 8) tb_cov_field[field] = tb_cov_field[field] + 1;
@@ -586,27 +677,27 @@ module tb_fast_frame_formatter;
         13:      cfg_bit_period = 16'd1;
         14: begin
           cfg_bit_period = 16'd1;
-          cfg_line_code  = 2'd1;
+          cfg_line_code  = 3'd1;
         end
         15: begin
           cfg_bit_period = 16'd1;
-          cfg_line_code  = 2'd2;
+          cfg_line_code  = 3'd2;
         end
         16: begin
           cfg_bit_period = 16'd1;
-          cfg_line_code  = 2'd3;
+          cfg_line_code  = 3'd3;
         end
         17: begin
           cfg_bit_period = 16'd3;
-          cfg_line_code  = 2'd3;
+          cfg_line_code  = 3'd3;
         end
         18: begin
           cfg_bit_period = 16'd5;
-          cfg_line_code  = 2'd3;
+          cfg_line_code  = 3'd3;
         end
         19: begin
           cfg_bit_period = 16'd7;
-          cfg_line_code  = 2'd3;
+          cfg_line_code  = 3'd3;
         end
         20: begin
           // Every field out of range at once.
@@ -614,14 +705,14 @@ module tb_fast_frame_formatter;
           cfg_frame_len    = 11'd1;
           cfg_subframe_len = 9'd0;
           cfg_bit_period   = 16'd1;
-          cfg_line_code    = 2'd3;
+          cfg_line_code    = 3'd3;
         end
         21: begin
           cfg_sync_len     = 3'd6;
           cfg_frame_len    = 11'd2000;
           cfg_subframe_len = 9'd300;
           cfg_bit_period   = 16'd3;
-          cfg_line_code    = 2'd3;
+          cfg_line_code    = 3'd3;
         end
         22:      cfg_frame_len = 11'd5;  // S + 2 exactly with S = 3: legal, not clamped
         23: begin
@@ -629,7 +720,7 @@ module tb_fast_frame_formatter;
           cfg_sync_len   = 3'd2;
           cfg_frame_len  = 11'd4;
           cfg_bit_period = 16'd65535;
-          cfg_line_code  = 2'd3;
+          cfg_line_code  = 3'd3;
         end
         24:      cfg_bit_period = 16'd2;  // legal control
         default: cfg_subframe_len = 9'd256;  // legal control
@@ -722,7 +813,7 @@ module tb_fast_frame_formatter;
     value = tb_word();
     tb_draw();
     tb_cfg(tb_rb(1, 100) < 93 ? 1'b1 : 1'b0, tb_rw(0), 2 + tb_rb(2, 3), 4 + tb_rb(3, 40), 1 + tb_rb(
-           4, 9), value[0], tb_rb(5, 4), 2 + tb_below(max_period - 1));
+           4, 9), value[0], tb_rb(5, 8), 2 + tb_below(max_period - 1));
     // Now and then out of range, the longest frame or a longer period.
     value = tb_word();
     if (roll < 5) cfg_sync_len = value[2:0];
@@ -794,6 +885,10 @@ module tb_fast_frame_formatter;
     tb_require(u_rx.rx_frames_cp[4] + u_rx.rx_frames_cp[9] + u_rx.rx_frames_cp[14],
                "odd_period_nrz");
     tb_require(u_rx.rx_clamped, "clamped");
+    for (int code = 0; code < 7; code++)
+      tb_require(u_rx.rx_frames_code[code], $sformatf("random_code%0d", code));
+    tb_require(u_rx.rx_code7_frames, "random_code7_clamped");
+    tb_require(u_rx.rx_rnrz_resumed, "rnrz_after_other_code");
   endtask
 
   // ---------------------------------------------------------------- main
@@ -808,7 +903,7 @@ module tb_fast_frame_formatter;
     cfg_subframe_len    = 9'd1;
     cfg_sync_complement = 1'b0;
     cfg_fill            = 8'h00;
-    cfg_line_code       = 2'd0;
+    cfg_line_code       = 3'd0;
     cfg_bit_period      = 16'd2;
     tb_finished         = 1'b0;
     tb_cycle            = 0;
@@ -820,6 +915,9 @@ module tb_fast_frame_formatter;
     tb_cap_armed        = 1'b0;
     tb_cap_count        = 0;
     tb_cap_line         = 32'd0;
+    tb_cells_armed      = 1'b0;
+    tb_cells_count      = 0;
+    tb_cells_line       = 24'd0;
     tb_cov_pulse        = 0;
     tb_cov_short_reset  = 0;
     for (int i = 0; i < 8; i++) tb_cov_field[i] = 0;
@@ -834,6 +932,9 @@ module tb_fast_frame_formatter;
     if (tb_test == "ff_line_codes") begin
       tb_seed        = 21;
       tb_cycle_limit = 9500000;
+    end else if (tb_test == "ff_line_codes_new") begin
+      tb_seed        = 30;
+      tb_cycle_limit = 8000000;
     end else if (tb_test == "ff_input_gaps") begin
       tb_seed        = 22;
       tb_cycle_limit = 100000;
@@ -873,6 +974,7 @@ module tb_fast_frame_formatter;
     rst_n = 1'b1;
 
     if (tb_test == "ff_line_codes") run_ff_line_codes();
+    else if (tb_test == "ff_line_codes_new") run_ff_line_codes_new();
     else if (tb_test == "ff_input_gaps") run_ff_input_gaps();
     else if (tb_test == "ff_sync_lengths") run_ff_sync_lengths();
     else if (tb_test == "ff_frame_lengths") run_ff_frame_lengths();

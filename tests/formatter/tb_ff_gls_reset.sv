@@ -24,7 +24,7 @@ module tb_ff_gls_reset;
   reg  [ 8:0] cfg_subframe_len;
   reg         cfg_sync_complement;
   reg  [ 7:0] cfg_fill;
-  reg  [ 1:0] cfg_line_code;
+  reg  [ 2:0] cfg_line_code;
   reg  [15:0] cfg_bit_period;
   wire        line_out;
   wire        bit_clk;
@@ -158,7 +158,7 @@ module tb_ff_gls_reset;
     cfg_subframe_len    = 9'd3;
     cfg_sync_complement = 1'b1;
     cfg_fill            = tb_rng[15:8];
-    cfg_line_code       = tb_rng[17:16];
+    cfg_line_code       = {1'b0, tb_rng[17:16]};
     cfg_bit_period      = 16'd2;
     if (tb_test != "ff_gls_reset") begin
       $display("ERROR: unknown test %s", tb_test);

@@ -11,7 +11,7 @@ module tb_ff_serializer;
   reg  [ 7:0] sq_word;
   reg         sq_word_first;
   reg  [15:0] sq_period_m;
-  reg  [ 1:0] sq_line_code;
+  reg  [ 2:0] sq_line_code;
   wire        sr_take;
   wire        sr_run;
   wire        sr_begin;
@@ -19,7 +19,7 @@ module tb_ff_serializer;
   wire        sr_cell_start;
   wire        sr_mid;
   wire        sr_bit;
-  wire [ 1:0] sr_code;
+  wire [ 2:0] sr_code;
   wire        bit_clk;
   wire        bit_strobe;
 
@@ -55,7 +55,7 @@ module tb_ff_serializer;
   integer        md_bit;  // cells of the word already sent, 0 to 7
   integer        md_pm;
   integer        md_half;
-  reg     [ 1:0] md_code;
+  reg     [ 2:0] md_code;
   reg            md_full;
   reg     [ 7:0] md_word;
   reg            md_first;
@@ -119,7 +119,7 @@ module tb_ff_serializer;
     value        = period - 1;
     sq_period_m  = value[15:0];
     value        = tb_below(4);
-    sq_line_code = value[1:0];
+    sq_line_code = {1'b0, value[1:0]};
     // One word at P = 65,536 (524,288 clocks); frames of 1 to 5 words otherwise.
     ws_left      = (period == 65536) ? 1 : 1 + tb_below(5);
   endtask
@@ -139,7 +139,7 @@ module tb_ff_serializer;
       md_bclk   = 1'b0;
       md_begin  = 1'b0;
       md_end    = 1'b0;
-      md_code   = 2'd0;
+      md_code   = 3'd0;
       md_first  = 1'b0;
     end else begin
       // Compare the clock before this edge.
@@ -250,7 +250,7 @@ module tb_ff_serializer;
     sq_word       = 8'h00;
     sq_word_first = 1'b0;
     sq_period_m   = 16'd1;
-    sq_line_code  = 2'd0;
+    sq_line_code  = 3'd0;
     md_pm         = 1;
     md_half       = 1;
     md_shift      = 8'h00;
