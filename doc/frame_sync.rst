@@ -4,7 +4,7 @@ PCM frame synchronizer block: specification
 
 The ground-side frame synchronizer for playback of the instrument's
 telemetry. It takes a serial PCM stream (a bit clock and its data, both
-asynchronous to ``clk``), decodes NRZ-L, NRZ-M or NRZ-S, finds the minor
+asynchronous to ``clk``), decodes NRZ-L, NRZ-M, NRZ-S or RNRZ-L, finds the minor
 frames by their sync pattern, holds lock through bit errors, missing syncs and
 one-bit slips, and delivers every word of each locked frame with its position
 and the frame's quality. Subframe sync comes from the ID word or from a
@@ -35,7 +35,8 @@ Block diagram
           |                                        |
    +------v-----------------------------+          |
    | fs_bit_in   wp_sync_bit (2 bits),  |<---------+ cfg_line_code
-   |             edge detect, NRZ-L/M/S |          |
+   |  edge detect, NRZ-L/M/S, RNRZ-L    |          |
+   |  (wp_derandomizer)                 |          |
    +------+-----------------------------+          |
           | bi_valid, bi_bit                       |
    +------v-----------------------------+          |
@@ -70,7 +71,8 @@ unit                    job
 ======================  ==============================================================
 ``pcm_frame_sync``      top level: ports, instances and wiring only
 ``fs_bit_in``           bit clock and data synchronizers (one ``wp_sync_bit`` of width
-                        2), bit-clock rising-edge detector, line-code decoder
+                        2), bit-clock rising-edge detector, line-code decoder with the
+                        RNRZ-L derandomizer
 ``fs_correlator``       shift register of the received bits, masked compare with the
                         pattern, population count; error counts for the pattern and
                         its complement; the word tap
@@ -83,6 +85,7 @@ unit                    job
                         index
 ``wp_reset_sync``       reset synchronizer wrapper (shared with the other blocks)
 ``wp_sync_bit``         two-flop synchronizer wrapper (shared with the other blocks)
+``wp_derandomizer``     RNRZ-L derandomizer (shared with the other blocks)
 ======================  ==============================================================
 
 Top-level ports
@@ -117,7 +120,8 @@ port                       dir   width  reset  meaning
                                                (3 is the usual setting)
 ``cfg_flywheel_frames``    in    4      --     missing syncs held in FLYWHEEL, 1 to 15
 ``cfg_polarity``           in    2      --     0 normal, 1 inverted, 2 and 3 auto
-``cfg_line_code``          in    2      --     0 NRZ-L, 1 NRZ-M, 2 NRZ-S, 3 read as NRZ-L
+``cfg_line_code``          in    3      --     0 NRZ-L, 1 NRZ-M, 2 NRZ-S, 6 RNRZ-L;
+                                               3, 4, 5 (Bi-phase) and 7 read as NRZ-L
 ``cfg_slip_window``        in    1      --     1: LOCK also accepts the sync one bit early
                                                or late
 ``cfg_sf_mode``            in    2      --     subframe sync: 0 off, 1 ID word,
@@ -233,20 +237,45 @@ Line codes and polarity
 The decoder works on the synchronized level ``r(n)`` of bit n and the level
 ``r(n-1)`` of the bit before it (0 for the first bit after reset):
 
-==========  =====  =========================  ================================================
-code        cfg    bit n                      convention
-==========  =====  =========================  ================================================
-NRZ-L       0, 3   r(n)                       high is 1
-NRZ-M       1      r(n) XOR r(n-1)            a 1 is a level change, a 0 none (IRIG 106)
-NRZ-S       2      NOT (r(n) XOR r(n-1))      a 0 is a level change, a 1 none (IRIG 106)
-==========  =====  =========================  ================================================
+============  =============  ====================================  ==========================================
+code          cfg            bit n                                 convention
+============  =============  ====================================  ==========================================
+NRZ-L         0; 3, 4, 5, 7  r(n)                                  high is 1
+NRZ-M         1              r(n) XOR r(n-1)                       a 1 is a level change, a 0 none (IRIG 106)
+NRZ-S         2              NOT (r(n) XOR r(n-1))                 a 0 is a level change, a 1 none (IRIG 106)
+RNRZ-L        6              r(n) XOR r(n-14) XOR r(n-15)          NRZ-L of the randomized bits,
+                                                                   1 + x^14 + x^15 (IRIG 106)
+============  =============  ====================================  ==========================================
 
-These are the formatter's conventions (word-pack's *FAST frame formatter block:
-specification*, section "Line codes"). Bi-phase-L (the formatter's code 3)
-needs a clock at twice the bit rate or a mid-cell sample and is not decoded:
-code 3 is read as NRZ-L. The previous level is the raw line level, whatever
-the code, so a change of line code at a configuration sample does not
-disturb it.
+These are the formatter's conventions and code numbers (word-pack's *FAST
+frame formatter block: specification*, section "Line codes"). The Bi-phase
+codes (the formatter's 3, 4 and 5: Bi-phase-L, -M and -S) need a clock at
+twice the bit rate or a mid-cell sample and are not decoded from a bit clock:
+codes 3, 4 and 5 are read as NRZ-L, and so is the reserved code 7 (no clamp,
+no flag). A source of Bi-phase line goes through a bit synchronizer that
+decodes it and delivers NRZ-L bits with a clock. The previous levels are raw
+line levels, whatever the code, so a change of line code at a configuration
+sample does not disturb them.
+
+RNRZ-L (code 6) is for sources that deliver the randomized bits with a clock.
+The derandomizer (``wp_derandomizer``, *Shared wrappers: specification*,
+section "wp_randomizer and wp_derandomizer") sits on the NRZ-L level after
+sampling: its register takes the raw level r(n) of **every** bit received,
+whatever the code, and bit n in code 6 is r(n) XOR r(n-14) XOR r(n-15). Its
+register is all ones after reset (the randomizer's start state: r(-1) to
+r(-15) count as 1) and is never restarted, neither by ``restart`` nor by a
+configuration sample. So:
+
+* a stream randomized from its randomizer's start state, and received from
+  its first bit after reset, is decoded from its first bit;
+* otherwise (a receiver that joins a running stream, or a restart), the
+  first 15 bits received may be wrong and every later one is right: the code
+  synchronizes itself, with no alignment and no state to set;
+* a bit error on the line gives three errors in the decoded bits (at n, n+14
+  and n+15), so a single line error can put up to three errors into one sync
+  or into a sync and a later word; the tolerances count decoded bits;
+* an inverted line gives inverted decoded bits (each of the three terms is
+  complemented), so ``cfg_polarity`` works in code 6 as in NRZ-L.
 
 Polarity is applied after the correlator, to the delivered words: the
 correlator always sees the decoded bits as received and compares them with
@@ -274,8 +303,31 @@ Error counts. For received bit n, ``err_norm(n)`` is the number of i in 0 to
 L - 1 where bit n - i differs from ``cfg_sync_pattern[i]``, and
 ``err_comp(n) = L - err_norm(n)`` is the same against the complemented
 pattern. A sync *ends* at bit n when bit n is its last bit (frame bit L - 1).
-The shift register starts at reset as zeros (as if zeros had been received);
-``restart`` does not clear it.
+The shift register starts at reset as zeros; ``restart`` does not clear it.
+
+Window fill. Those zeros, and the bits left over from before a restart, were
+never received as part of the stream now being searched, and a pattern
+within ``t_s`` of them (0x00000003 at ``t_s`` = 2, say) would match them. **The
+search test is therefore made only once the window holds L = 8 x S bits
+received since reset or restart**: a bit is counted when its event is
+processed (an event at an edge where ``restart`` is high is not, see
+`Restart`_), and the event of the L-th counted bit is the first that can be a
+search hit. Before it, an event in SEARCH is no hit whatever its counts. The
+count saturates at 31 (enough for L = 32), is cleared by reset and at every
+edge where ``restart`` is high, and is not cleared at the other entries to
+SEARCH (a CHECK miss, FLYWHEEL exhausted), where the window holds received
+bits. It is compared with the L of the sampled S at each event, so a longer
+sync sampled at such an entry waits until the window holds it.
+
+=====================================  =========================================
+bits counted since reset or restart    event of bit k
+=====================================  =========================================
+k < 8 x S                              SEARCH: never a hit (no search)
+k >= 8 x S                             SEARCH: the search test as below
+=====================================  =========================================
+
+CHECK, LOCK and FLYWHEEL are entered only through a search hit, so their
+tests always see a full window.
 
 Forms. In the frame's polarity p (0 normal, 1 inverted) the *true* count is
 ``err_true = p ? err_comp : err_norm`` and the *complemented* count is the
@@ -315,9 +367,10 @@ and W the flywheel frames.
 =========  ==============================  ===========================================  ==========
 state      event                           result                                       frame
 =========  ==============================  ===========================================  ==========
-SEARCH     search hit at bit n             CHECK, c := (S-1, 7), hits := 0, polarity    --
-                                           of the hit, no alternate
-SEARCH     no search hit                   SEARCH                                       --
+SEARCH     search hit at bit n, window     CHECK, c := (S-1, 7), hits := 0, polarity    --
+           full ("Window fill" above)      of the hit, no alternate
+SEARCH     no search hit, or window not    SEARCH                                       --
+           yet full
 CHECK      c = (S-1, 7), check hit (t_c),  LOCK                                         delivered,
            hits + 1 = C                                                                 found
 CHECK      c = (S-1, 7), check hit,        CHECK, hits + 1, alternate dropped           --
@@ -563,7 +616,7 @@ field                     legal               out of range
 ``cfg_sf_check_frames``   1 to 7              0 -> 1
 ``cfg_subframe_len``      1 to 256            0 -> 1; above 256 -> 256
 ``cfg_polarity``          0 to 3              (none; 2 and 3 are auto)
-``cfg_line_code``         0 to 3              (none; 3 is NRZ-L)
+``cfg_line_code``         0 to 7              (none; 3, 4, 5 and 7 are NRZ-L)
 ``cfg_sf_mode``           0 to 3              (none; 3 is off)
 others                    any                 (none)
 ========================  ==================  ==============================================
@@ -579,7 +632,11 @@ register but is never tested, and the event of the clock before the edge is
 not processed (no transition, no delivery). A frame in
 delivery is cut (its remaining words are not delivered); the next delivered
 frame has frame number 0. The status counters keep their values and a restart
-is not a lock loss. While ``restart`` stays high nothing is tested.
+is not a lock loss. While ``restart`` stays high nothing is tested. The
+window fill count is cleared at every edge with ``restart`` high, so the first
+possible search hit after a restart is the event of the 8 x S-th bit whose
+event is processed after the last such edge (`Frame structure and bit
+numbering`_, "Window fill").
 
 Pipeline and output timing
 ==========================
@@ -702,8 +759,16 @@ Restart                                 synchronous level; cuts the frame in   A
                                         keeps the counters
 Bits before reset release               shift register zeros; first edge not   No X reaches a decision; a clock high at
                                         taken until the synchronizer settles   release is no edge
-Line code 3 (Bi-phase-L)                read as NRZ-L                          Needs a mid-cell sample the bit clock
-                                                                               input does not give
+Search before the window is full        no search hit until 8 x S bits have    The zeros after reset and the bits before
+                                        been received since reset or restart   a restart were never received: a pattern
+                                                                               near all zeros would match them
+Window fill at a CHECK miss or lost     not cleared                            The window holds received bits of the
+lock                                                                           same stream there
+Line codes 3, 4, 5 (Bi-phase) and 7     read as NRZ-L                          Bi-phase needs a mid-cell sample the bit
+                                                                               clock input does not give; 7 is reserved
+RNRZ-L derandomizer start               all ones at reset, never restarted;    Self-synchronizing: at most 15 bits wrong
+                                        takes every bit in every code          wherever the stream is joined; kept
+                                                                               through restart, as the shift register
 Configuration out of range              clamped at the sample                  A frame length below S + 1 would leave
                                                                                no room for word 0's delivery
 ======================================  =====================================  ==========================================
@@ -716,7 +781,8 @@ fs_bit_in
 
 ``wp_sync_bit`` of width 2 (bit 1 clock, bit 0 data), the previous-clock
 flop, a 2-bit arming counter (counts to 3 after release), the previous-level
-flop and the sampled line code. ``bi_valid`` and ``bi_bit`` are decoded from
+flop, the sampled line code (3 bits) and ``wp_derandomizer`` (restart tied
+low, ``bit_en`` = ``bi_valid``, ``bit_in`` = the synchronized data). ``bi_valid`` and ``bi_bit`` are decoded from
 flops in the clock after E+1.
 
 fs_correlator
@@ -733,7 +799,8 @@ fs_frame_fsm
 ------------
 
 State, frame position (word 10 bits, bit 3 bits), hit count (3 bits), miss
-count (4 bits), the alternate (valid, position 13 bits, polarity), the slip
+count (4 bits), the window fill count (5 bits, saturating at 31; the search
+hit is gated by fill >= 8 x S - 1 before the event), the alternate (valid, position 13 bits, polarity), the slip
 decision (early hit, its errors and form, a pending late decision, the
 on-time ``err_true``), the held polarity, the sampled settings, the latest
 delivered frame's fields, the status counters. Decisions are combinational on
@@ -816,7 +883,7 @@ All units: ``clk``, ``rst_n`` (from ``rs_rst_n``). Sampled settings are
 loaded at an edge where ``fm_cfg_load`` is high.
 
 ``fs_bit_in``: in ``pcm_clk``, ``pcm_data``, ``fm_cfg_load``,
-``cfg_line_code[1:0]``; out ``bi_valid`` (a rising bit-clock edge seen this
+``cfg_line_code[2:0]``; out ``bi_valid`` (a rising bit-clock edge seen this
 clock), ``bi_bit`` (the decoded bit, with ``bi_valid``).
 
 ``fs_correlator``: in ``bi_valid``, ``bi_bit``, ``fm_cfg_load``,
@@ -897,8 +964,10 @@ test                      what it does
 ``fs_polarity``           inverted NRZ-L: auto finds it, words complemented, ``out_inverted``;
                           fixed normal misses it; fixed inverted finds it; auto with
                           complemented-sync mode reads normal
-``fs_line_codes``         NRZ-L, NRZ-M and NRZ-S at P = 5, 6, 7.5, 20 and 100, random phase
-                          and jitter
+``fs_line_codes``         NRZ-L, NRZ-M, NRZ-S and RNRZ-L at P = 5, 6, 7.5, 20 and 100, random
+                          phase and jitter; codes 3, 4, 5 and 7 read as NRZ-L; RNRZ-L from the
+                          start state after reset and joined mid-stream (15 bits to
+                          synchronize), inverted RNRZ-L with auto polarity
 ``fs_bit_errors``         random bit errors at 10^-4, 10^-3 and 10^-2 over long runs: every
                           delivered word and every transition against the model
 ``fs_subframe_id``        ID lock after K frames (K = 1, 3, 7), loss at a bad ID, relock; ID at
@@ -907,6 +976,10 @@ test                      what it does
                           at a mark out of place; marks with flywheel frames between
 ``fs_restart``            restart in each state and mid-delivery: SEARCH at once, frame cut,
                           configuration taken, counters kept; restart held for many bits
+``fs_window_fill``        a pattern within ``t_s`` of all zeros sent as the first bits after
+                          reset and after a restart (window holding zeros), S = 1 to 4: no
+                          search hit before the 8 x S-th bit since reset or restart, a hit at
+                          it
 ``fs_config``             every field changed while locked (no effect until search) and at the
                           sampling edge; every out-of-range value clamped as the table says
 ``fs_reset``              asynchronous reset in each state and mid-frame; outputs 0, state
@@ -949,6 +1022,7 @@ subframe lock and loss by ID; ID in word 0 and in     ``fs_subframe_id``
 the last word; M = 1, 256
 subframe lock and loss by marks                       ``fs_subframe_comp``
 restart in each state; restart mid-delivery           ``fs_restart``
+search test refused for a window not yet full         ``fs_window_fill``
 reset in each state                                   ``fs_reset``
 each field clamped                                    ``fs_config``
 each status counter saturated (two of three)          ``fs_counters``

@@ -3,6 +3,7 @@
 +incdir+rtl/common
 rtl/common/wp_reset_sync.v
 rtl/common/wp_sync_bit.v
+rtl/common/wp_derandomizer.v
 rtl/frame_sync/fs_bit_in.v
 rtl/frame_sync/fs_correlator.v
 rtl/frame_sync/fs_frame_fsm.v

@@ -1,6 +1,6 @@
 // fs_bit_in.v: PCM frame synchronizer serial input.
 // Bit clock and data through one two-bit synchronizer (matched delay), the
-// bit-clock rising-edge detector and the NRZ-L, NRZ-M and NRZ-S decoder.
+// bit-clock rising-edge detector and the NRZ-L, NRZ-M, NRZ-S and RNRZ-L decoder.
 
 module fs_bit_in (
     input  wire       clk,
@@ -10,7 +10,7 @@ module fs_bit_in (
     input  wire       pcm_data,
     // Configuration, sampled at fm_cfg_load
     input  wire       fm_cfg_load,
-    input  wire [1:0] cfg_line_code,
+    input  wire [2:0] cfg_line_code,
     // Decoded bits
     output wire       bi_valid,
     output wire       bi_bit
@@ -24,8 +24,9 @@ module fs_bit_in (
   reg        bi_clk_prev_q;
   reg        bi_level_prev_q;
   reg  [1:0] bi_arm_q;
-  reg  [1:0] bi_code_q;
+  reg  [2:0] bi_code_q;
   reg        bi_bit_d;
+  wire       bi_derand_bit;
 
   // One instance for both pins: the clock and its data pass the same flops at
   // the same edges, so the data sampled with the detected edge is that bit's.
@@ -46,13 +47,27 @@ module fs_bit_in (
   // clock that is high at release is not read as a rising edge.
   assign bi_valid     = bi_clk_sync & ~bi_clk_prev_q & (bi_arm_q == FS_ARM_DONE);
 
+  // RNRZ-L: the derandomizer takes every bit's raw line level, whatever the
+  // code, so its register always holds the last 15 bits received and a change
+  // to RNRZ-L at a configuration sample is decoded at once. Self-synchronizing:
+  // it is never restarted, only reset (to the randomizer's start state).
+  wp_derandomizer u_derandomizer (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .restart(1'b0),
+      .bit_en (bi_valid),
+      .bit_in (bi_data_sync),
+      .bit_out(bi_derand_bit)
+  );
+
   // Differential codes compare with the previous bit's raw line level, which is
   // the same whatever code is selected.
   always @* begin
     case (bi_code_q)
-      FS_CODE_NRZM: bi_bit_d = bi_data_sync ^ bi_level_prev_q;
-      FS_CODE_NRZS: bi_bit_d = ~(bi_data_sync ^ bi_level_prev_q);
-      default:      bi_bit_d = bi_data_sync;
+      FS_CODE_NRZM:  bi_bit_d = bi_data_sync ^ bi_level_prev_q;
+      FS_CODE_NRZS:  bi_bit_d = ~(bi_data_sync ^ bi_level_prev_q);
+      FS_CODE_RNRZL: bi_bit_d = bi_derand_bit;
+      default:       bi_bit_d = bi_data_sync;
     endcase
   end
 

@@ -10,10 +10,14 @@ localparam [FS_STATE_W-1:0] FS_CHECK = 2'd1;
 localparam [FS_STATE_W-1:0] FS_LOCK = 2'd2;
 localparam [FS_STATE_W-1:0] FS_FLYWHEEL = 2'd3;
 
-// Line codes (cfg_line_code); code 3, Bi-phase-L, is read as NRZ-L.
-localparam [1:0] FS_CODE_NRZL = 2'd0;
-localparam [1:0] FS_CODE_NRZM = 2'd1;
-localparam [1:0] FS_CODE_NRZS = 2'd2;
+// Line codes (cfg_line_code): the formatter's numbering. The Bi-phase codes
+// (3, 4, 5) cannot be decoded from a bit clock and are read as NRZ-L, as is
+// the reserved code 7.
+localparam integer FS_CODE_W = 3;
+localparam [FS_CODE_W-1:0] FS_CODE_NRZL = 3'd0;
+localparam [FS_CODE_W-1:0] FS_CODE_NRZM = 3'd1;
+localparam [FS_CODE_W-1:0] FS_CODE_NRZS = 3'd2;
+localparam [FS_CODE_W-1:0] FS_CODE_RNRZL = 3'd6;
 
 // Polarity (cfg_polarity): bit 1 set is auto.
 localparam [1:0] FS_POL_NORMAL = 2'd0;
@@ -29,6 +33,10 @@ localparam integer FS_WORD_W = 8;
 localparam integer FS_WIN_W = 32;  // correlation window, the longest sync
 localparam integer FS_SHIFT_W = 40;  // window plus the word tap of a 4-word sync
 localparam integer FS_ERR_W = 6;  // 0 to 32 errors
+// Window fill: events since reset or restart, counted up to 8 x 4 - 1, enough
+// to tell whether the 8 x S-th bit has come.
+localparam integer FS_FILL_W = 5;
+localparam [FS_FILL_W-1:0] FS_FILL_MAX = 5'd31;
 localparam integer FS_TOL_W = 3;
 localparam integer FS_SLEN_W = 3;  // cfg_sync_len, in words
 localparam integer FS_FLEN_W = 11;  // cfg_frame_len, in words

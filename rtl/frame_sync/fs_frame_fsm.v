@@ -55,6 +55,8 @@ module fs_frame_fsm (
   reg                    fm_slip_q;
   reg                    fm_comp_mode_q;
   reg                    fm_started_q;
+  // Bits received since reset or restart, saturating at the longest sync
+  reg  [  FS_FILL_W-1:0] fm_fill_q;
 
   // State, frame position of the last event, counts
   reg  [ FS_STATE_W-1:0] fm_state_q;
@@ -133,8 +135,10 @@ module fs_frame_fsm (
   wire                   fm_srch_fixed;
   wire                   fm_srch_both;
   wire                   fm_srch_inv;
+  wire                   fm_srch_match;
   wire                   fm_srch_hit;
   wire                   fm_srch_pol;
+  wire                   fm_win_full;
   wire [   FS_TOL_W-1:0] fm_tol;
   wire [   FS_ERR_W-1:0] fm_err_true;
   wire [   FS_ERR_W-1:0] fm_err_cmpl;
@@ -186,13 +190,18 @@ module fs_frame_fsm (
   assign fm_at_ontime      = (fm_cnt_word == fm_sync_last_word) & (fm_cnt_bit == FS_BIT_LAST);
   assign fm_at_early       = (fm_cnt_word == fm_sync_last_word) & (fm_cnt_bit == FS_BIT_EARLY);
 
+  // The window holds only received bits from the event of the 8 x S-th bit
+  // since reset or restart on; before it, zeros never received would take part.
+  assign fm_win_full       = fm_fill_q >= {fm_sync_len_m1_q, 3'b111};
+
   // Search test: either polarity in auto (normal first), else the fixed one;
   // in complemented-sync mode both forms are syncs.
   assign fm_srch_norm      = co_err_norm <= {3'd0, fm_search_tol_q};
   assign fm_srch_inv       = co_err_comp <= {3'd0, fm_search_tol_q};
   assign fm_srch_fixed     = fm_pol_fixed_q ? fm_srch_inv : fm_srch_norm;
   assign fm_srch_both      = fm_pol_auto_q | fm_comp_mode_q;
-  assign fm_srch_hit       = fm_srch_both ? (fm_srch_norm | fm_srch_inv) : fm_srch_fixed;
+  assign fm_srch_match     = fm_srch_both ? (fm_srch_norm | fm_srch_inv) : fm_srch_fixed;
+  assign fm_srch_hit       = fm_srch_match & fm_win_full;
   assign fm_srch_pol       = fm_pol_auto_q ? ~fm_srch_norm : fm_pol_fixed_q;
 
   // Check, lock and flywheel test in the held polarity; the true form wins.
@@ -391,8 +400,16 @@ module fs_frame_fsm (
       fm_slip_q         <= 1'b0;
       fm_comp_mode_q    <= 1'b0;
       fm_started_q      <= 1'b0;
+      fm_fill_q         <= {FS_FILL_W{1'b0}};
     end else begin
       fm_started_q <= 1'b1;
+      // The correlator keeps its history across restart, but the bits in it
+      // from before are not counted.
+      if (restart) begin
+        fm_fill_q <= {FS_FILL_W{1'b0}};
+      end else if (fm_event && (fm_fill_q != FS_FILL_MAX)) begin
+        fm_fill_q <= fm_fill_q + 1'b1;
+      end
       if (fm_cfg_load) begin
         fm_sync_len_m1_q  <= fm_cfg_sync_m1;
         fm_frame_last_q   <= fm_cfg_frame_last;

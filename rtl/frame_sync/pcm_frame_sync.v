@@ -21,7 +21,7 @@ module pcm_frame_sync (
     input  wire [ 2:0] cfg_check_frames,
     input  wire [ 3:0] cfg_flywheel_frames,
     input  wire [ 1:0] cfg_polarity,
-    input  wire [ 1:0] cfg_line_code,
+    input  wire [ 2:0] cfg_line_code,
     input  wire        cfg_slip_window,
     input  wire [ 1:0] cfg_sf_mode,
     input  wire [ 9:0] cfg_sf_id_pos,

@@ -68,5 +68,6 @@ bind pcm_frame_sync fs_output_checker u_fs_output_checker (
     .stat_state     (stat_state),
     .fm_frame_last_q(u_frame_fsm.fm_frame_last_q),
     .fm_check_tol_q (u_frame_fsm.fm_check_tol_q),
-    .fm_lock_tol_q  (u_frame_fsm.fm_lock_tol_q)
+    .fm_lock_tol_q  (u_frame_fsm.fm_lock_tol_q),
+    .fm_dec         (u_frame_fsm.fm_dec)
 );

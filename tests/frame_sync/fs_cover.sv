@@ -46,7 +46,7 @@ module fs_cover (
     input logic [ 5:0] fm_err_true,
     input logic [ 5:0] co_err_norm,
     // Bit input and subframe unit
-    input logic [ 1:0] bi_code_q,
+    input logic [ 2:0] bi_code_q,
     input logic        sf_id_mode_q,
     input logic        sf_comp_mode_q,
     input logic [ 9:0] sf_id_pos_q,
@@ -77,6 +77,9 @@ module fs_cover (
   logic        cv_sf_lock_prev_q;
   logic        cv_in_frame_q;
   logic [ 9:0] cv_last_index_q;
+  // Events since reset or restart, saturating at 31, and the count the sync length needs first.
+  logic [ 4:0] cv_fill_q;
+  logic [ 4:0] cv_fill_last;
 
   assign cv_on_time = fm_event && fm_at_ontime;
   // SEARCH with a fixed normal polarity and no complemented form: err_norm is the whole test.
@@ -86,6 +89,7 @@ module fs_cover (
   assign cv_late_slip = fm_event && fm_state_q == LOCK && fm_late_wait_q && fm_hit;
   assign cv_lock_entry = fm_event && fm_state_q == CHECK && fm_state_d == LOCK;
   assign cv_mid_delivery = cv_in_frame_q && cv_last_index_q != fm_frame_last_q;
+  assign cv_fill_last = {fm_sync_len_m1_q, 3'b111};
 
   initial begin
     cv_tol_search_q     = '0;
@@ -125,7 +129,10 @@ module fs_cover (
       cv_sf_lock_prev_q <= 1'b0;
       cv_in_frame_q     <= 1'b0;
       cv_last_index_q   <= 10'd0;
+      cv_fill_q         <= 5'd0;
     end else begin
+      if (restart) cv_fill_q <= 5'd0;
+      else if (fm_event && cv_fill_q != 5'd31) cv_fill_q <= cv_fill_q + 5'd1;
       cv_sf_lock_prev_q <= sf_lock_q;
       if (restart || fm_state_q == SEARCH) cv_in_frame_q <= 1'b0;
       if (out_valid) begin
@@ -211,15 +218,25 @@ module fs_cover (
   cp_auto_inverted_lock :
   cover property (@(posedge clk) cv_lock_entry && fm_pol_auto_q && fm_pol_q);
 
-  // Cover point: each line code (code 3 read as NRZ-L).
+  // Cover point: each line code (codes 3, 4, 5 and 7 read as NRZ-L); RNRZ-L also inverted.
   cp_lock_nrzl :
-  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 2'd0);
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd0);
   cp_lock_nrzm :
-  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 2'd1);
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd1);
   cp_lock_nrzs :
-  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 2'd2);
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd2);
   cp_lock_code3 :
-  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 2'd3);
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd3);
+  cp_lock_code4 :
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd4);
+  cp_lock_code5 :
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd5);
+  cp_lock_rnrzl :
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd6);
+  cp_lock_rnrzl_inverted :
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd6 && fm_pol_auto_q && fm_pol_q);
+  cp_lock_code7 :
+  cover property (@(posedge clk) cv_lock_entry && bi_code_q == 3'd7);
 
   // Cover point: subframe lock and loss by ID; ID in word 0 and in the last word; M = 1, 256.
   cp_sf_id_lock :
@@ -258,6 +275,15 @@ module fs_cover (
   cover property (@(posedge clk) rs_rst_n && restart && fm_state_q == FLYWHEEL);
   cp_restart_mid_delivery :
   cover property (@(posedge clk) rs_rst_n && restart && cv_mid_delivery);
+
+  // Cover point: search test refused for a window not yet full (counts within t_s), and the
+  // first hit at the event that fills it.
+  cp_window_refused :
+  cover property (@(posedge clk) cv_search_plain && cv_fill_q < cv_fill_last &&
+      co_err_norm <= {3'd0, fm_search_tol_q});
+  cp_window_first_hit :
+  cover property (@(posedge clk) fm_event && fm_state_q == SEARCH && fm_state_d == CHECK &&
+      cv_fill_q == cv_fill_last);
 
   // Cover point: reset in each state (the state in the clock before rst_n fell).
   cp_reset_search :

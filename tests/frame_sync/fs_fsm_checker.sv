@@ -1,7 +1,7 @@
 // fs_fsm_checker.sv: bound checker of fs_frame_fsm, written from the specification ("The frame
 // state machine", "Configuration", "Checkers"): state changes only at an event or a restart and
-// only along the diagram, hit and miss counts, frame position, the late decision, the sampled
-// settings. Verilator builds only.
+// only along the diagram, no search hit before the window is full, hit and miss counts, frame
+// position, the late decision, the sampled settings. Verilator builds only.
 
 // verilator coverage_off
 module fs_fsm_checker (
@@ -35,6 +35,8 @@ module fs_fsm_checker (
   logic [31:0] kc_settings;
   // High once a sampling edge has loaded the settings after reset.
   logic        kc_sampled_q;
+  // Events processed since reset or restart, saturating at 31 ("Window fill").
+  logic [ 4:0] kc_fill_q;
 
   assign kc_settings = {
     fm_frame_last_q,
@@ -53,6 +55,12 @@ module fs_fsm_checker (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) kc_sampled_q <= 1'b0;
     else if (fm_cfg_load) kc_sampled_q <= 1'b1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kc_fill_q <= 5'd0;
+    else if (restart) kc_fill_q <= 5'd0;
+    else if (co_valid && kc_fill_q != 5'd31) kc_fill_q <= kc_fill_q + 5'd1;
   end
 
   a_state_only_at_event :
@@ -75,6 +83,16 @@ module fs_fsm_checker (
   ) == LOCK && fm_state_q == FLYWHEEL) || ($past(
       fm_state_q
   ) == FLYWHEEL && (fm_state_q == LOCK || fm_state_q == SEARCH)));
+
+  // SEARCH to CHECK only at the event of the 8 x S-th bit since reset or restart, or later.
+  a_search_needs_full_window :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      fm_state_q
+  ) == SEARCH && fm_state_q == CHECK |-> $past(
+      kc_fill_q
+  ) >= {$past(
+      fm_sync_len_m1_q
+  ), 3'b111});
 
   a_restart_search :
   assert property (@(posedge clk) disable iff (!rst_n) restart |=> fm_state_q == SEARCH);

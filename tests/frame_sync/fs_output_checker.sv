@@ -1,7 +1,8 @@
 // fs_output_checker.sv: bound checker of the pcm_frame_sync output ports, written from the
 // specification ("Word delivery", "Frame fields", "Checkers"): out_valid only in LOCK or FLYWHEEL
-// (or at the exhaustion), indices 0 to N - 1 with N words a frame, frame fields held, frame
-// numbers, delivery spacing, sync errors within tolerance. Verilator builds only.
+// (or at the exhaustion) and never at a restart edge, indices 0 to N - 1 with N words a frame, one
+// frame start per delivered frame, frame fields held, frame numbers, delivery spacing, sync
+// errors within tolerance. Verilator builds only.
 
 // verilator coverage_off
 module fs_output_checker (
@@ -22,7 +23,9 @@ module fs_output_checker (
     // The sampled frame length (N - 1) and tolerances of the frame state machine.
     input logic [ 9:0] fm_frame_last_q,
     input logic [ 2:0] fm_check_tol_q,
-    input logic [ 2:0] fm_lock_tol_q
+    input logic [ 2:0] fm_lock_tol_q,
+    // A delivered frame's decision, in the clock after its edge.
+    input logic        fm_dec
 );
   localparam logic [1:0] SEARCH = 2'd0;
   localparam logic [1:0] LOCK = 2'd2;
@@ -40,6 +43,8 @@ module fs_output_checker (
   logic [16:0] oc_fields;
   logic [ 7:0] oc_gap_q;
   logic [ 2:0] oc_max_tol;
+  // A delivered frame decided whose word 0 has not come yet.
+  logic        oc_dec_q;
 
   assign oc_fields  = {out_sf_index, out_sf_lock, out_sync_found, out_sync_errors, out_inverted};
   assign oc_max_tol = (fm_lock_tol_q > fm_check_tol_q) ? fm_lock_tol_q : fm_check_tol_q;
@@ -54,7 +59,11 @@ module fs_output_checker (
       oc_num_valid_q  <= 1'b0;
       oc_fields_q     <= 17'd0;
       oc_gap_q        <= 8'hFF;
+      oc_dec_q        <= 1'b0;
     end else begin
+      if (restart) oc_dec_q <= 1'b0;
+      else if (fm_dec) oc_dec_q <= 1'b1;
+      else if (out_frame_start) oc_dec_q <= 1'b0;
       if (out_valid) oc_gap_q <= 8'd1;
       else if (oc_gap_q != 8'hFF) oc_gap_q <= oc_gap_q + 8'd1;
       if (restart) oc_cut_q <= 1'b1;
@@ -78,6 +87,22 @@ module fs_output_checker (
       (stat_state == SEARCH && $past(
       stat_state
   ) == FLYWHEEL));
+
+  // A restart edge delivers nothing.
+  a_valid_not_at_restart :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) $past(restart) |-> !out_valid);
+
+  // The index below the frame length in force at the delivering edge.
+  a_index_below_sampled_n :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) out_valid |-> out_word_index <= $past(
+      fm_frame_last_q
+  ));
+
+  // One frame start per delivered frame: each for a decided frame, one decision per start.
+  a_start_decided :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) out_frame_start |-> oc_dec_q);
+  a_dec_once :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) fm_dec |-> !oc_dec_q);
 
   a_frame_start_index :
   assert property (@(posedge clk) disable iff (!rs_rst_n)

@@ -1,7 +1,7 @@
-// tb_fs_bit_in.sv: fs_bit_in alone. +test=fs_bit_in_codes, +seed=<n>. NRZ-L, NRZ-M, NRZ-S and
-// code 3 decoded from the reset level, bit-clock phases of exactly 2 T and random phase with
-// jitter; bi_valid in the clock after E+1 of each rising edge, and only then; reset with the bit
-// clock high gives no edge ("Serial input", "Line codes and polarity").
+// tb_fs_bit_in.sv: fs_bit_in alone. +test=fs_bit_in_codes, +seed=<n>. NRZ-L, NRZ-M, NRZ-S, RNRZ-L
+// and codes 3, 4, 5 and 7 decoded from the reset level, bit-clock phases of exactly 2 T and random
+// phase with jitter; bi_valid in the clock after E+1 of each rising edge, and only then; reset
+// with the bit clock high gives no edge ("Serial input", "Line codes and polarity").
 
 // verilator coverage_off
 module tb_fs_bit_in;
@@ -20,7 +20,7 @@ module tb_fs_bit_in;
   reg        pcm_clk;
   reg        pcm_data;
   reg        fm_cfg_load;
-  reg  [1:0] cfg_line_code;
+  reg  [2:0] cfg_line_code;
   wire       bi_valid;
   wire       bi_bit;
 
@@ -49,6 +49,8 @@ module tb_fs_bit_in;
   // Model of the decoder: the sampled code and the previous raw level.
   integer        tb_code;
   reg            tb_prev_level;
+  // The derandomizer: raw levels of every bit, stages 1 to 15 in bits 0 to 14, ones after reset.
+  reg     [14:0] tb_dz;
 
   function [31:0] tb_next(input [31:0] state);
     reg [31:0] value;
@@ -113,8 +115,10 @@ module tb_fs_bit_in;
     case (tb_code)
       1:       tb_exp_bit[slot] = level ^ tb_prev_level;
       2:       tb_exp_bit[slot] = ~(level ^ tb_prev_level);
+      6:       tb_exp_bit[slot] = level ^ tb_dz[13] ^ tb_dz[14];
       default: tb_exp_bit[slot] = level;
     endcase
+    tb_dz         = {tb_dz[13:0], level};
     tb_prev_level = level;
     tb_exp_count  = tb_exp_count + 1;
     #(high_units);
@@ -123,11 +127,12 @@ module tb_fs_bit_in;
 
   task automatic tb_load_code(input integer code);
     @(negedge clk);
-    cfg_line_code = code[1:0];
+    cfg_line_code = code[2:0];
     fm_cfg_load   = 1'b1;
     @(negedge clk);
     fm_cfg_load = 1'b0;
-    tb_code     = code;
+    // Codes 3, 4, 5 and 7 are read as NRZ-L.
+    tb_code     = (code == 1 || code == 2 || code == 6) ? code : 0;
   endtask
 
   task automatic tb_reset(input reg clock_high);
@@ -139,6 +144,7 @@ module tb_fs_bit_in;
     #3;
     rst_n         = 1'b1;
     tb_prev_level = 1'b0;
+    tb_dz         = 15'h7FFF;
     tb_code       = 0;
     repeat (8) @(negedge clk);
   endtask
@@ -147,7 +153,7 @@ module tb_fs_bit_in;
     integer code;
     integer i;
     integer phase;
-    for (code = 0; code < 4; code = code + 1) begin
+    for (code = 0; code < 8; code = code + 1) begin
       tb_reset(code == 1);
       // With the clock high through the release, the first fall and rise is the first bit.
       tb_load_code(code);
@@ -170,6 +176,10 @@ module tb_fs_bit_in;
     tb_load_code(2);
     for (i = 0; i < 50; i = i + 1) tb_bit(tb_below(2), 50, 50);
     repeat (8) @(negedge clk);
+    // The derandomizer took those levels too: RNRZ-L goes on from them.
+    tb_load_code(6);
+    for (i = 0; i < 50; i = i + 1) tb_bit(tb_below(2), 50, 50);
+    repeat (8) @(negedge clk);
     if (tb_exp_count != 0) tb_fail("bits_left");
     $display("INFO: %0d bits checked", tb_checked);
   endtask
@@ -182,11 +192,12 @@ module tb_fs_bit_in;
     tb_checked    = 0;
     tb_code       = 0;
     tb_prev_level = 1'b0;
+    tb_dz         = 15'h7FFF;
     rst_n         = 1'b0;
     pcm_clk       = 1'b0;
     pcm_data      = 1'b0;
     fm_cfg_load   = 1'b0;
-    cfg_line_code = 2'd0;
+    cfg_line_code = 3'd0;
     if (!$value$plusargs("test=%s", tb_test)) begin
       tb_test = "none";
       tb_fail("no_test");

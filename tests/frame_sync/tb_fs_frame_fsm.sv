@@ -113,6 +113,9 @@ module tb_fs_frame_fsm;
   reg            md_early_comp;
   reg            md_late_wait;
   integer        md_ontime_err;
+  // Events since reset or restart (saturating): no search test before 8 x S of them.
+  integer        md_fill;
+  integer        md_fill_skips;
   // Latest delivered decision and counters.
   reg            md_dec;
   reg            md_found;
@@ -210,7 +213,12 @@ module tb_fs_frame_fsm;
   task automatic md_event(input integer err_norm, output reg word_end, output reg frame_start);
     reg [1:0] search;
     reg [7:0] test;
-    search      = md_search(err_norm);
+    search = md_search(err_norm);
+    if (md_fill < 64) md_fill = md_fill + 1;
+    if (md_fill < md_l) begin
+      if (search[1]) md_fill_skips = md_fill_skips + 1;
+      search = 2'b00;
+    end
     word_end    = 1'b0;
     frame_start = 1'b0;
     if (md_state == ST_SEARCH) begin
@@ -394,6 +402,7 @@ module tb_fs_frame_fsm;
         md_restart_in[md_state] = md_restart_in[md_state] + 1;
         md_rows[19]             = md_rows[19] + 1;
         md_to_search();
+        md_fill = 0;
       end else if (co_valid) begin
         md_event(co_err_norm, word_end, frame_start);
         if (fm_word_end !== word_end || fm_frame_start !== frame_start) begin
@@ -464,6 +473,9 @@ module tb_fs_frame_fsm;
     for (i = 1; i <= 7; i = i + 1) if (!md_c_seen[i]) tb_fail("c_value_not_locked");
     for (i = 1; i <= 15; i = i + 1) if (!md_w_seen[i]) tb_fail("w_value_not_exhausted");
     for (i = 0; i < 4; i = i + 1) if (md_restart_in[i] == 0) tb_fail("restart_state_missing");
+    // Search hits steered into the first 8 x S events after a restart, not taken.
+    $display("INFO: %0d search hits before the window was full, not taken", md_fill_skips);
+    if (md_fill_skips == 0) tb_fail("window_fill_not_tested");
   endtask
 
   initial begin
@@ -499,6 +511,8 @@ module tb_fs_frame_fsm;
     md_early_comp       = 1'b0;
     md_late_wait        = 1'b0;
     md_ontime_err       = 0;
+    md_fill             = 0;
+    md_fill_skips       = 0;
     md_dec              = 1'b0;
     md_found            = 1'b0;
     md_comp             = 1'b0;

@@ -27,7 +27,7 @@ module tb_fs_gls_reset;
   reg  [ 2:0] cfg_check_frames;
   reg  [ 3:0] cfg_flywheel_frames;
   reg  [ 1:0] cfg_polarity;
-  reg  [ 1:0] cfg_line_code;
+  reg  [ 2:0] cfg_line_code;
   reg         cfg_slip_window;
   reg  [ 1:0] cfg_sf_mode;
   reg  [ 9:0] cfg_sf_id_pos;
@@ -181,7 +181,7 @@ module tb_fs_gls_reset;
     cfg_check_frames    = 3'd3;
     cfg_flywheel_frames = 4'd3;
     cfg_polarity        = 2'd0;
-    cfg_line_code       = 2'd0;
+    cfg_line_code       = 3'd0;
     cfg_slip_window     = 1'b0;
     cfg_sf_mode         = 2'd0;
     cfg_sf_id_pos       = 10'd0;
@@ -205,7 +205,7 @@ module tb_fs_gls_reset;
     // Known, non-zero values on the settings the state machine samples; the bit clock is high
     // through the release (no edge), the line low.
     tb_rng          = tb_next(tb_seed ^ 32'h1234_5678);
-    cfg_line_code   = tb_rng[1:0];
+    cfg_line_code   = {1'b0, tb_rng[1:0]};
     cfg_polarity    = tb_rng[3:2];
     cfg_slip_window = tb_rng[4];
     cfg_sf_mode     = tb_rng[6:5];

@@ -1,11 +1,14 @@
-// tb_pcm_frame_sync.sv: self-checking top-level testbench of pcm_frame_sync.
-// A stream generator drives pcm_clk and pcm_data at random phase with jitter; a clocked model
-// of the specification's frame state machine, fed with the driven line levels, predicts every
-// output and status port at every clock edge, and the scoreboard compares. Names no signal
-// inside the design. +test=<fs_ test>, +seed=<n>.
+// tb_pcm_frame_sync.sv: self-checking top-level testbench of pcm_frame_sync. A stream generator
+// (NRZ-L, NRZ-M, NRZ-S, RNRZ-L after IRIG 106 Telemetry Standards, Chapter 4) drives pcm_clk and
+// pcm_data at random phase with jitter; a clocked model of the specification's frame state
+// machine, fed with the driven line levels, predicts every output and status port at every clock
+// edge, and the scoreboard compares. Names no signal inside the design. +test=<name>, +seed=<n>.
 
 // verilator coverage_off
-module tb_pcm_frame_sync;
+module tb_pcm_frame_sync #(
+    // Bits of fs_random_data; 0 takes the simulator's default run length.
+    parameter integer RANDOM_BITS = 0
+);
   // The model computes in integers from port values of every width, and the driver's delays may
   // come out zero; both are intended.
   /* verilator lint_off WIDTHEXPAND */
@@ -40,7 +43,7 @@ module tb_pcm_frame_sync;
   reg  [ 2:0] cfg_check_frames;
   reg  [ 3:0] cfg_flywheel_frames;
   reg  [ 1:0] cfg_polarity;
-  reg  [ 1:0] cfg_line_code;
+  reg  [ 2:0] cfg_line_code;
   reg         cfg_slip_window;
   reg  [ 1:0] cfg_sf_mode;
   reg  [ 9:0] cfg_sf_id_pos;
@@ -107,6 +110,8 @@ module tb_pcm_frame_sync;
   integer        tb_cycle_limit;
   integer        tb_ber_bits;
   integer        tb_random_bits;
+  // fs_random_data or one of the long build's further runs of it.
+  reg            tb_random_test;
   integer        tb_counter_slips;
   reg            tb_finished;
   integer        tb_edges;
@@ -139,6 +144,8 @@ module tb_pcm_frame_sync;
   integer        tb_tx_period;
   integer        tb_tx_jitter;
   integer        tb_tx_code;
+  // The generator's RNRZ-L randomizer, stages 1 to 15 in bits 0 to 14.
+  reg     [14:0] tb_tx_rz;
   reg            tb_tx_invert;
   reg            tb_tx_level;
   reg            tb_drv_hold;
@@ -171,13 +178,20 @@ module tb_pcm_frame_sync;
   reg     [31:0] md_pattern;
   // Decoder and history of decoded bits, by bit number modulo HIST_SIZE (zeros after reset).
   reg            md_hist             [ 0:HIST_SIZE-1];
+  // The 32 bits ending at each bit, newest in bit 0, by bit number modulo HIST_SIZE.
+  reg     [31:0] md_win_at           [ 0:HIST_SIZE-1];
   reg            md_prev_level;
+  // The block's RNRZ-L derandomizer as the specification gives it: the raw levels of every bit
+  // taken, stages 1 to 15 in bits 0 to 14, all ones after reset.
+  reg     [14:0] md_dz;
   integer        md_dec_n;
   integer        md_evt_n;
   integer        md_evt_edge         [  0:DRV_RING-1];
   integer        md_drop_until;
   integer        md_last_event_bit;
   integer        md_rel_edges;
+  // Bits taken into the window since reset or restart (saturating): the search test needs 8 x S.
+  integer        md_fill;
   // Frame state machine.
   integer        md_state;
   integer        md_fb;
@@ -239,6 +253,10 @@ module tb_pcm_frame_sync;
   integer        md_restarts_in      [           0:3];
   integer        md_resets_in        [           0:3];
   integer        md_restart_mid_dlv;
+  // Events with the window not yet full whose search test would have hit the zero-padded or
+  // stale window, and the bit of the latest such event.
+  integer        md_fill_skips;
+  integer        md_last_fill_skip;
   // The test result of one chosen bit: the state it was tested in and whether it hit.
   integer        tb_watch_bit;
   integer        md_watch_state;
@@ -316,16 +334,28 @@ module tb_pcm_frame_sync;
     end
   endtask
 
+  // One step of the RNRZ-L randomizer, 1 + x^14 + x^15 (IRIG 106 Telemetry Standards, Chapter 4):
+  // {state, bit out}.
+  // The line bit is the input XOR stages 14 and 15; it shifts into stage 1.
+  function [15:0] tb_rz_step(input [14:0] state, input reg value);
+    reg line_bit;
+    line_bit   = value ^ state[13] ^ state[14];
+    tb_rz_step = {state[13:0], line_bit, line_bit};
+  endfunction
+
   // ---------------------------------------------------------------- model functions
   // err_norm of the window ending at bit m: bit m - i against pattern bit i.
   function integer md_err_norm(input integer m);
-    integer i;
-    integer count;
-    count = 0;
-    for (i = 0; i < md_l; i = i + 1)
-    if (md_hist[(m-i+HIST_SIZE*1024)%HIST_SIZE] != md_pattern[i]) count = count + 1;
-    md_err_norm = count;
+    reg [31:0] mask;
+    mask        = (md_l >= 32) ? 32'hFFFF_FFFF : ((32'd1 << md_l) - 32'd1);
+    md_err_norm = $countones((md_win_at[m%HIST_SIZE] ^ md_pattern) & mask);
   endfunction
+
+  // Bit n of the decoded history, and the window ending at it.
+  task automatic md_put_bit(input integer n, input reg value);
+    md_hist[n%HIST_SIZE]   = value;
+    md_win_at[n%HIST_SIZE] = {md_win_at[(n+HIST_SIZE-1)%HIST_SIZE][30:0], value};
+  endtask
 
   function [7:0] md_tap(input integer m);
     integer       i;
@@ -371,22 +401,24 @@ module tb_pcm_frame_sync;
   endfunction
 
   task automatic md_sample_cfg();
-    md_s       = tb_clamp_s(cfg_sync_len);
-    md_n       = tb_clamp_n(cfg_frame_len, md_s);
-    md_l       = 8 * md_s;
-    md_f       = 8 * md_n;
-    md_ts      = cfg_search_tol;
-    md_tc      = cfg_check_tol;
-    md_tl      = cfg_lock_tol;
-    md_c       = tb_at_least_one(cfg_check_frames);
-    md_w       = tb_at_least_one(cfg_flywheel_frames);
-    md_polcfg  = cfg_polarity;
-    md_code    = (cfg_line_code == 2'd3) ? 0 : cfg_line_code;
-    md_slip    = cfg_slip_window;
-    md_sfmode  = (cfg_sf_mode == 2'd3) ? 0 : cfg_sf_mode;
-    md_idpos   = cfg_sf_id_pos;
-    md_m       = (cfg_subframe_len < 1) ? 1 : ((cfg_subframe_len > 256) ? 256 : cfg_subframe_len);
-    md_sfk     = tb_at_least_one(cfg_sf_check_frames);
+    md_s = tb_clamp_s(cfg_sync_len);
+    md_n = tb_clamp_n(cfg_frame_len, md_s);
+    md_l = 8 * md_s;
+    md_f = 8 * md_n;
+    md_ts = cfg_search_tol;
+    md_tc = cfg_check_tol;
+    md_tl = cfg_lock_tol;
+    md_c = tb_at_least_one(cfg_check_frames);
+    md_w = tb_at_least_one(cfg_flywheel_frames);
+    md_polcfg = cfg_polarity;
+    // Codes 3, 4, 5 and 7 are read as NRZ-L.
+    md_code    = (cfg_line_code == 3'd1 || cfg_line_code == 3'd2 || cfg_line_code == 3'd6) ?
+        cfg_line_code : 0;
+    md_slip = cfg_slip_window;
+    md_sfmode = (cfg_sf_mode == 2'd3) ? 0 : cfg_sf_mode;
+    md_idpos = cfg_sf_id_pos;
+    md_m = (cfg_subframe_len < 1) ? 1 : ((cfg_subframe_len > 256) ? 256 : cfg_subframe_len);
+    md_sfk = tb_at_least_one(cfg_sf_check_frames);
     md_pattern = cfg_sync_pattern;
   endtask
 
@@ -489,6 +521,15 @@ module tb_pcm_frame_sync;
     reg     [1:0] search;
     err_norm = md_err_norm(m);
     search   = md_search(err_norm);
+    // The search test runs only on a window of 8 x S bits all taken since reset or restart.
+    if (md_fill < 64) md_fill = md_fill + 1;
+    if (md_fill < md_l) begin
+      if (search[1]) begin
+        md_fill_skips     = md_fill_skips + 1;
+        md_last_fill_skip = m;
+      end
+      search = 2'b00;
+    end
     if (tb_debug)
       $display(
           "DEBUG: edge %0d bit %0d %s fb %0d err_norm %0d",
@@ -661,7 +702,11 @@ module tb_pcm_frame_sync;
     md_lock_losses   = 0;
     md_slips         = 0;
     md_prev_level    = 1'b0;
-    for (i = 0; i < HIST_SIZE; i = i + 1) md_hist[i] = 1'b0;
+    md_dz            = 15'h7FFF;
+    for (i = 0; i < HIST_SIZE; i = i + 1) begin
+      md_hist[i]   = 1'b0;
+      md_win_at[i] = 32'd0;
+    end
     ex_valid       = 1'b0;
     ex_word        = 8'd0;
     ex_index       = 0;
@@ -675,6 +720,7 @@ module tb_pcm_frame_sync;
     ex_stat_sflock = 1'b0;
     md_rel_edges   = 0;
     md_drop_until  = -1;
+    md_fill        = 0;
   endtask
 
   // ---------------------------------------------------------------- clock
@@ -756,6 +802,7 @@ module tb_pcm_frame_sync;
           md_enter_search();
           md_sample_cfg();
           md_drop_until = tb_edges + 3;
+          md_fill       = 0;
         end
         // Events whose edge passed without an armed block are never processed.
         while (md_evt_n < md_dec_n && md_evt_edge[md_evt_n%DRV_RING] < tb_edges) begin
@@ -771,10 +818,13 @@ module tb_pcm_frame_sync;
         if (md_dec_n < tb_dr_count && tb_dr_e[md_dec_n%DRV_RING] + DECODE_EDGE == tb_edges) begin
           i = md_dec_n % DRV_RING;
           case (md_code)
-            1:       md_hist[md_dec_n%HIST_SIZE] = tb_dr_level[i] ^ md_prev_level;
-            2:       md_hist[md_dec_n%HIST_SIZE] = ~(tb_dr_level[i] ^ md_prev_level);
-            default: md_hist[md_dec_n%HIST_SIZE] = tb_dr_level[i];
+            1:       md_put_bit(md_dec_n, tb_dr_level[i] ^ md_prev_level);
+            2:       md_put_bit(md_dec_n, ~(tb_dr_level[i] ^ md_prev_level));
+            6:       md_put_bit(md_dec_n, tb_dr_level[i] ^ md_dz[13] ^ md_dz[14]);
+            default: md_put_bit(md_dec_n, tb_dr_level[i]);
           endcase
+          // The derandomizer takes the raw level of every bit, whatever the code.
+          md_dz          = {md_dz[13:0], tb_dr_level[i]};
           md_prev_level  = tb_dr_level[i];
           md_evt_edge[i] = tb_dr_e[i] + EVENT_EDGE;
           md_dec_n       = md_dec_n + 1;
@@ -783,8 +833,8 @@ module tb_pcm_frame_sync;
       // A bit driven while the block was not armed is never taken.
       while (md_dec_n < tb_dr_count && tb_dr_e[md_dec_n%DRV_RING] + DECODE_EDGE <= tb_edges) begin
         md_evt_edge[md_dec_n%DRV_RING] = -100;
-        md_hist[md_dec_n%HIST_SIZE]    = 1'b0;
-        md_dec_n                       = md_dec_n + 1;
+        md_put_bit(md_dec_n, 1'b0);
+        md_dec_n = md_dec_n + 1;
       end
     end
     if (tb_edges > tb_cycle_limit && !tb_finished) begin
@@ -848,6 +898,9 @@ module tb_pcm_frame_sync;
       case (tb_tx_code)
         1:       level = tb_tx_level ^ logical;
         2:       level = ~(tb_tx_level ^ logical);
+        6: begin
+          {tb_tx_rz, level} = tb_rz_step(tb_tx_rz, logical);
+        end
         default: level = logical;
       endcase
       tb_tx_level = level;
@@ -891,11 +944,7 @@ module tb_pcm_frame_sync;
   endtask
 
   function integer gen_popcount(input [31:0] value);
-    integer i;
-    integer count;
-    count = 0;
-    for (i = 0; i < 32; i = i + 1) count = count + value[i];
-    gen_popcount = count;
+    gen_popcount = $countones(value);
   endfunction
 
   // Is the window of L bits within tb_gen_guard errors of the pattern or its complement?
@@ -1104,7 +1153,7 @@ module tb_pcm_frame_sync;
   task automatic tb_base_cfg(input integer sync_words, input integer frame_words);
     @(negedge clk);
     cfg_polarity        = 2'd0;
-    cfg_line_code       = 2'd0;
+    cfg_line_code       = 3'd0;
     cfg_slip_window     = 1'b0;
     cfg_sf_mode         = 2'd0;
     cfg_sf_id_pos       = 10'd0;
@@ -1230,7 +1279,10 @@ module tb_pcm_frame_sync;
       pos          = 8 * tb_g_s + tb_below(8 * (tb_g_n - tb_g_s));
       gen_build(tb_fr_seq);
       gen_emit(0, 1'b0, 1 + (round % 2), pos);
-      gen_frames(2, 0);
+      // In the later rounds the realigned sync carries an error within t_l: the frame is found
+      // with the errors of the slipped position.
+      gen_frames(1, (round >= 4) ? 1 : 0);
+      gen_frames(1, 0);
       tb_drain();
       tb_expect(md_slips == count_before + 1, "slip_not_counted");
       tb_expect(md_trans[ST_LOCK][ST_FLYWHEEL] == 0, "slip_lost_lock");
@@ -1366,12 +1418,14 @@ module tb_pcm_frame_sync;
     for (rate = 0; rate < 5; rate = rate + 1) begin
       period_units = (rate == 0) ? 100 : ((rate == 1) ? 120 : ((rate == 2) ? 150 : ((rate == 3) ? 400 :
                                                                               2000)));
-      for (code = 0; code < 4; code = code + 1) begin
+      // Every code: 3, 4, 5 and 7 sent as NRZ-L; RNRZ-L joined mid-stream (the randomizer keeps
+      // its state from round to round, the block's register has taken the other codes' levels).
+      for (code = 0; code < 8; code = code + 1) begin
         tb_base_cfg(2, (rate == 4) ? 6 : 16);
         tb_bit_period(period_units);
-        tb_tx_code = (code == 3) ? 0 : code;
+        tb_tx_code = (code == 1 || code == 2 || code == 6) ? code : 0;
         @(negedge clk);
-        cfg_line_code = code[1:0];
+        cfg_line_code = code[2:0];
         tb_restart(1);
         gen_random_clean(20, 1'b1);
         gen_frames((rate == 4) ? 5 : 8, 0);
@@ -1380,6 +1434,62 @@ module tb_pcm_frame_sync;
       end
     end
     tb_bit_period(100);
+    run_rnrzl_cases();
+  endtask
+
+  // RNRZ-L: from the start state after reset (decoded from the first bit: the first sync, at
+  // once, is a match), joined mid-stream after reset (up to 15 bits wrong, then lock), inverted
+  // with auto polarity (words complemented back, out_inverted).
+  task automatic run_rnrzl_cases();
+    integer round;
+    integer start_bit;
+    for (round = 0; round < 3; round = round + 1) begin
+      tb_base_cfg(4, 24);
+      tb_tx_code = 6;
+      @(negedge clk);
+      cfg_line_code = 3'd6;
+      if (round == 2) begin
+        cfg_polarity = 2'd2;
+        tb_tx_invert = 1'b1;
+      end
+      tb_rz_state(round == 0);
+      tb_reset_pulse(1'b0);
+      start_bit = tb_gen_count;
+      gen_frames(6, 0);
+      tb_drain();
+      $display(
+          "PERF fs_line_codes RNRZ-L %s: first match bit %0d (stream from bit %0d), lock bit %0d",
+          (round == 0) ? "from the start state" : ((round == 1) ? "joined mid-stream" : "inverted, auto polarity"),
+          md_last_check_entry, start_bit, md_last_lock_entry);
+      tb_expect(md_state == ST_LOCK, "rnrzl_no_lock");
+      if (round == 0) tb_expect(md_last_check_entry == start_bit + 31, "rnrzl_first_sync_missed");
+      if (round == 2) tb_expect(md_cur_inv == 1'b1, "rnrzl_not_inverted");
+    end
+    tb_tx_invert = 1'b0;
+  endtask
+
+  // The generator's randomizer: the start state (all ones), or a random state of a stream that
+  // runs already.
+  task automatic tb_rz_state(input reg start);
+    tb_tx_rz = start ? 15'h7FFF : tb_below(32767) + 1;
+  endtask
+
+  // The generator's randomizer against the worked example of the shared wrappers'
+  // specification: 32 zeros from the start state give 0x0002000C, bit 0 first (MSB).
+  task automatic tb_check_randomizer();
+    reg     [14:0] state;
+    reg     [31:0] line_bits;
+    reg            line_bit;
+    integer        k;
+    state = 15'h7FFF;
+    for (k = 0; k < 32; k = k + 1) begin
+      {state, line_bit} = tb_rz_step(state, 1'b0);
+      line_bits[31-k]   = line_bit;
+    end
+    if (line_bits != 32'h0002_000C) begin
+      $display("ERROR: randomizer gives %h for 32 zeros, the example %h", line_bits, 32'h0002_000C);
+      tb_fail("randomizer_model");
+    end
   endtask
 
   task automatic run_fs_bit_errors(input integer bits_each);
@@ -1421,6 +1531,7 @@ module tb_pcm_frame_sync;
 
   task automatic run_fs_subframe_id();
     integer round;
+    integer fly_before;
     integer k_frames;
     integer sub_len;
     integer frame;
@@ -1464,6 +1575,22 @@ module tb_pcm_frame_sync;
       end
       tb_drain();
       tb_expect(md_sf_lock == 1'b1, "sf_id_no_relock");
+      // Two missing syncs in a row (W = 3): the flywheel frames are delivered, the prediction and
+      // their IDs count on, the lock holds.
+      fly_before = md_frames_fly;
+      for (frame = 0; frame < 2; frame = frame + 1) begin
+        gen_build(tb_fr_seq);
+        gen_emit(3, 1'b0, 0, 0);
+        tb_fr_id_val = (tb_fr_id_val + 1) % sub_len;
+      end
+      for (frame = 0; frame < 4; frame = frame + 1) begin
+        gen_build(tb_fr_seq);
+        gen_emit(0, 1'b0, 0, 0);
+        tb_fr_id_val = (tb_fr_id_val + 1) % sub_len;
+      end
+      tb_drain();
+      tb_expect(md_frames_fly >= fly_before + 2, "sf_id_no_flywheel_frames");
+      tb_expect(md_sf_lock == 1'b1, "sf_id_lost_at_flywheel");
     end
     // ID in word 0 (the first sync byte, 0x00 here) with M = 1.
     tb_base_cfg(2, 12);
@@ -1545,7 +1672,8 @@ module tb_pcm_frame_sync;
       tb_drain();
     end
     // Bits in flight: a restart at edge E + offset of a sync's last bit. From E + 2 to E + 5
-    // the bit is never tested; at E + 1 it is tested after the restart, at E + 6 before it.
+    // the bit is never tested; at E + 1 it is the first bit taken after the restart, so it is an
+    // event in SEARCH but no search (the window is not full); at E + 6 it hits before it.
     tb_base_cfg(4, 16);
     for (offset = 1; offset <= 6; offset = offset + 1) begin
       tb_restart(1);
@@ -1563,7 +1691,9 @@ module tb_pcm_frame_sync;
       @(negedge clk);
       restart = 1'b0;
       tb_drain();
-      if (offset == 1 || offset == 6)
+      if (offset == 1)
+        tb_expect(md_watch_state == ST_SEARCH && !md_watch_hit, "restart_first_bit_searched");
+      else if (offset == 6)
         tb_expect(md_watch_state == ST_SEARCH && md_watch_hit, "restart_bit_not_tested");
       else tb_expect(md_watch_state == -1, "restart_bit_in_flight_tested");
     end
@@ -1604,7 +1734,7 @@ module tb_pcm_frame_sync;
       cfg_check_frames    = tb_below(8);
       cfg_flywheel_frames = tb_below(16);
       cfg_polarity        = tb_below(4);
-      cfg_line_code       = tb_below(4);
+      cfg_line_code       = tb_below(8);
       cfg_slip_window     = tb_below(2);
       cfg_sf_mode         = tb_below(4);
       cfg_sf_id_pos       = tb_below(1024);
@@ -1637,7 +1767,7 @@ module tb_pcm_frame_sync;
           @(negedge clk);
           cfg_subframe_len = 9'd300;
           cfg_sf_mode      = 2'd3;
-          cfg_line_code    = 2'd3;
+          cfg_line_code    = 3'd3;
         end
       endcase
       tb_restart(1);
@@ -1709,6 +1839,61 @@ module tb_pcm_frame_sync;
     tb_expect(md_trans[ST_SEARCH][ST_CHECK] == 0, "random_data_left_search");
   endtask
 
+  // A pattern within the search tolerance of all zeros (only its last two bits set, t_s = 2):
+  // after reset the window is zeros, after a restart it holds zeros received before it, so any
+  // window that is not yet 8 x S bits since then would match. The stream starts with the sync at
+  // once, so the first bit at which the window is full is the sync's last bit, and CHECK must be
+  // entered there and nowhere before.
+  task automatic tb_window_case(input integer sync_words, input reg by_reset);
+    integer n0;
+    integer start_bit;
+    integer skips0;
+    integer entries0;
+    integer frame_words;
+    frame_words = 2 * sync_words + 4;
+    tb_base_cfg(sync_words, frame_words);
+    if (by_reset) begin
+      tb_set_cfg(32'h0000_0003, sync_words, frame_words, 3, 3);
+      tb_set_tol(2, 0, 0);
+      tb_reset_pulse(1'b0);
+    end else begin
+      // Zeros into the window under a pattern far from them, then the restart takes the new one.
+      tb_set_cfg(PAT32, 4, 32, 3, 3);
+      tb_restart(1);
+      repeat (40) gen_put(1'b0);
+      tb_drain();
+      tb_expect(md_state == ST_SEARCH, "window_zeros_matched_far_pattern");
+      tb_set_cfg(32'h0000_0003, sync_words, frame_words, 3, 3);
+      tb_set_tol(2, 0, 0);
+      tb_restart(1);
+    end
+    skips0    = md_fill_skips;
+    entries0  = md_trans[ST_SEARCH][ST_CHECK];
+    start_bit = tb_gen_count;
+    gen_frames(5, 0);
+    n0 = start_bit + 8 * tb_g_s - 1;
+    tb_drain();
+    $display(
+        "PERF fs_window_fill S=%0d after %s: check_bit=%0d predicted=%0d lock_bit=%0d predicted=%0d skipped=%0d",
+        tb_g_s, by_reset ? "reset" : "restart", md_last_check_entry, n0, md_last_lock_entry,
+        n0 + 3 * 8 * tb_g_n, md_fill_skips - skips0);
+    // The zero-padded windows did match before the sync: the rule was exercised.
+    tb_expect(md_fill_skips - skips0 == 8 * tb_g_s - 1, "window_case_not_exercised");
+    tb_expect(md_trans[ST_SEARCH][ST_CHECK] == entries0 + 1, "window_extra_check_entry");
+    tb_expect(md_last_check_entry == n0, "window_check_not_at_sync");
+    tb_expect(md_last_lock_entry == n0 + 3 * 8 * tb_g_n, "window_lock_not_at_bit");
+    tb_expect(md_state == ST_LOCK, "window_no_lock");
+  endtask
+
+  task automatic run_fs_window_fill();
+    integer s_words;
+    sb_content_check = 1'b1;
+    for (s_words = 1; s_words <= 4; s_words = s_words + 1) begin
+      tb_window_case(s_words, 1'b1);
+      tb_window_case(s_words, 1'b0);
+    end
+  endtask
+
   task automatic run_fs_counters(input integer slips);
     integer k;
     sb_content_check = 1'b0;
@@ -1761,6 +1946,7 @@ module tb_pcm_frame_sync;
     tb_tx_code          = 0;
     tb_tx_invert        = 1'b0;
     tb_tx_level         = 1'b0;
+    tb_tx_rz            = 15'h7FFF;
     tb_drv_hold         = 1'b0;
     tb_drv_hold_high    = 1'b0;
     tb_dr_count         = 0;
@@ -1785,6 +1971,8 @@ module tb_pcm_frame_sync;
     md_sf_lock_rises   = 0;
     md_sf_lock_falls   = 0;
     md_restart_mid_dlv = 0;
+    md_fill_skips      = 0;
+    md_last_fill_skip  = -1;
     sb_checked_words   = 0;
     sb_checked_edges   = 0;
     sb_content_check   = 1'b0;
@@ -1803,7 +1991,7 @@ module tb_pcm_frame_sync;
     cfg_check_frames    = 3'd3;
     cfg_flywheel_frames = 4'd3;
     cfg_polarity        = 2'd0;
-    cfg_line_code       = 2'd0;
+    cfg_line_code       = 3'd0;
     cfg_slip_window     = 1'b0;
     cfg_sf_mode         = 2'd0;
     cfg_sf_id_pos       = 10'd0;
@@ -1813,6 +2001,7 @@ module tb_pcm_frame_sync;
     tb_g_n              = 32;
     tb_g_pattern        = PAT32;
     tb_cycle_limit      = 1000000;
+    tb_random_test      = 1'b0;
     if (!$value$plusargs("test=%s", tb_test)) begin
       tb_test = "none";
       $display("ERROR: no +test=<name> given");
@@ -1852,9 +2041,22 @@ module tb_pcm_frame_sync;
     end else if (tb_test == "fs_random_data") begin
       tb_seed        = 54;
       tb_cycle_limit = 60000000;
+      tb_random_test = 1'b1;
+      // The full run's further quarters, each on its own seed (the long build only).
+    end else if (tb_test == "fs_random_data_2") begin
+      tb_seed        = 60;
+      tb_random_test = 1'b1;
+    end else if (tb_test == "fs_random_data_3") begin
+      tb_seed        = 61;
+      tb_random_test = 1'b1;
+    end else if (tb_test == "fs_random_data_4") begin
+      tb_seed        = 62;
+      tb_random_test = 1'b1;
     end else if (tb_test == "fs_counters") begin
       tb_seed        = 55;
       tb_cycle_limit = 12000000;
+    end else if (tb_test == "fs_window_fill") begin
+      tb_seed = 56;
     end else begin
       $display("ERROR: unknown test %s", tb_test);
       tb_fail("unknown_test");
@@ -1877,6 +2079,12 @@ module tb_pcm_frame_sync;
     tb_random_bits   = 100000;
     tb_counter_slips = 2000;
 `endif
+    // The test plan's full run is a build of its own (a parameter), so that the short runs stay.
+    if (RANDOM_BITS > 0) tb_random_bits = RANDOM_BITS;
+    // About 5.1 clocks a bit at the bench's shortest bit period, with margin.
+    if (tb_random_test && 6 * tb_random_bits + 1000000 > tb_cycle_limit)
+      tb_cycle_limit = 6 * tb_random_bits + 1000000;
+    tb_check_randomizer();
     repeat (5) @(posedge clk);
     #3;
     rst_n = 1'b1;
@@ -1890,18 +2098,19 @@ module tb_pcm_frame_sync;
     else if (tb_test == "fs_polarity") run_fs_polarity();
     else if (tb_test == "fs_line_codes") run_fs_line_codes();
     else if (tb_test == "fs_bit_errors" || tb_test == "fs_xinit") run_fs_bit_errors(tb_ber_bits);
-    else if (tb_test == "fs_random_data") run_fs_random_data(tb_random_bits);
+    else if (tb_random_test) run_fs_random_data(tb_random_bits);
     else if (tb_test == "fs_counters") run_fs_counters(tb_counter_slips);
     else if (tb_test == "fs_subframe_id") run_fs_subframe_id();
     else if (tb_test == "fs_subframe_comp") run_fs_subframe_comp();
     else if (tb_test == "fs_restart") run_fs_restart();
     else if (tb_test == "fs_config") run_fs_config();
     else if (tb_test == "fs_reset") run_fs_reset();
+    else if (tb_test == "fs_window_fill") run_fs_window_fill();
     else tb_fail("unknown_test");
     if (!tb_finished) begin
       $display("INFO: %0d edges checked, %0d words checked, %0d by content", sb_checked_edges,
                sb_checked_words, sb_content_words);
-      tb_expect(sb_checked_words > 0 || tb_test == "fs_random_data", "no_words_checked");
+      tb_expect(sb_checked_words > 0 || tb_random_test, "no_words_checked");
     end
     if (!tb_finished) begin
       tb_finished = 1'b1;

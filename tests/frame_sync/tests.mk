@@ -25,9 +25,16 @@ CHECKERS_tb_fs_frame_fsm   := $(FS_CHECKERS)
 
 TESTS_tb_pcm_frame_sync  := fs_acquire fs_tolerance_edges fs_flywheel fs_slip fs_false_sync \
     fs_polarity fs_line_codes fs_bit_errors fs_subframe_id fs_subframe_comp fs_restart \
-    fs_config fs_reset fs_random_data fs_counters
+    fs_config fs_reset fs_random_data fs_counters fs_window_fill
 # fs_bit_errors' stimulus from random flop contents.
 XTESTS_tb_pcm_frame_sync := fs_xinit
+# The test plan's 10^7 bits of fs_random_data, in a build of its own: four runs of 2.5 x 10^6
+# bits on four seeds (one run of 10^7 takes longer than the run time limit on a loaded machine);
+# the default builds keep their shorter runs.
+VARIANTS_tb_pcm_frame_sync     := long
+VPARAMS_tb_pcm_frame_sync_long := -GRANDOM_BITS=2500000
+VTESTS_tb_pcm_frame_sync_long  := fs_random_data fs_random_data_2 fs_random_data_3 \
+    fs_random_data_4
 TESTS_tb_fs_gls_reset    := fs_gls_reset
 TESTS_tb_fs_bit_in       := fs_bit_in_codes
 TESTS_tb_fs_correlator   := fs_correlator_counts
@@ -35,8 +42,11 @@ TESTS_tb_fs_frame_fsm    := fs_fsm_transitions
 
 PERF_frame_sync  := verilator/fs_acquire verilator/fs_tolerance_edges verilator/fs_flywheel \
     verilator/fs_slip verilator/fs_false_sync verilator/fs_bit_errors verilator/fs_random_data \
-    verilator/fs_counters
+    verilator-long/fs_random_data verilator-long/fs_random_data_2 \
+    verilator-long/fs_random_data_3 verilator-long/fs_random_data_4 verilator/fs_counters
 COVER_frame_sync := $(FS_T)/fs_cover.sv $(FS_T)/fs_cover_bind.sv
+MUTANTS_frame_sync := $(FS_T)/mutants/mutants.tsv
+MUTANTS_HANDMADE_frame_sync := $(FS_T)/mutants/handmade.tsv
 # fs_polarity checks the netlist against the model; fs_gls_reset checks every output known after
 # reset from X.
 GLS_TESTS_frame_sync := fs_gls_reset fs_polarity

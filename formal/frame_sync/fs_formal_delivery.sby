@@ -1,0 +1,27 @@
+# fs_formal_delivery.sby: fs_frame_fsm and fs_word_out from reset, every input free.
+# Run from the repository root (make formal): file paths are from there. Task prove
+# proves every assertion (abc pdr); task cover reaches every cover point (smtbmc).
+[tasks]
+prove
+cover
+
+[options]
+# An undecided task times out and fails make formal.
+timeout 480
+prove: mode prove
+cover: mode cover
+cover: depth 48
+
+[engines]
+prove: abc pdr
+cover: smtbmc yices
+
+[script]
+read -formal -I. fs_frame_fsm.v fs_word_out.v fs_formal_delivery.sv
+prep -top fs_formal_delivery
+
+[files]
+rtl/frame_sync/fs_frame_fsm.v
+rtl/frame_sync/fs_word_out.v
+rtl/frame_sync/fs_defs.vh
+formal/frame_sync/fs_formal_delivery.sv
