@@ -1,0 +1,45 @@
+# tests.mk: the FAST payload subsystem's registration with the Makefile (format:
+# tests/compressor/tests.mk).
+
+BLOCKS += payload
+TOP_payload     := fast_payload
+FLIST_payload   := rtl/payload/payload.f
+DEFS_payload    := rtl/payload/pl_defs.vh
+WAIVERS_payload := rtl/counter_bank/cb_lint_waivers.vlt rtl/formatter/ff_lint_waivers.vlt \
+    rtl/payload/pl_lint_waivers.vlt
+TBS_payload     :=
+
+PL_T := tests/payload
+
+TBS_payload += tb_fast_payload
+RTL_tb_fast_payload   := $(FLIST_payload)
+PKG_tb_fast_payload   := tests/compressor/fc_ref_pkg.sv
+FILES_tb_fast_payload := tests/formatter/ff_receiver.sv $(PL_T)/pl_event_model.sv \
+    $(PL_T)/pl_packet_parser.sv $(PL_T)/tb_fast_payload.sv
+TESTS_tb_fast_payload := pl_basic pl_random pl_drops pl_collision pl_min_interval pl_enable \
+    pl_reset pl_avg_len pl_saturation pl_perf
+CHECKERS_tb_fast_payload := $(PL_T)/pl_arb_checker.sv $(PL_T)/pl_fifo_checker.sv \
+    $(PL_T)/pl_seq_checker.sv $(PL_T)/pl_bind.sv
+XTESTS_tb_fast_payload := pl_xinit
+# NUM_CH 1 and 64; and NUM_CH 12 in 8 words (ADDR_W 3), where the compressor rejects every job.
+VARIANTS_tb_fast_payload       := ch1 ch64 reject
+VPARAMS_tb_fast_payload_ch1    := -GNUM_CH=1
+VTESTS_tb_fast_payload_ch1     := pl_basic pl_random pl_collision pl_min_interval
+VPARAMS_tb_fast_payload_ch64   := -GNUM_CH=64
+VTESTS_tb_fast_payload_ch64    := pl_basic pl_random pl_collision pl_min_interval pl_perf
+VPARAMS_tb_fast_payload_reject := -GNUM_CH=12 -GADDR_W=3
+VTESTS_tb_fast_payload_reject  := pl_error
+
+# Compression time per packet (start to done), dump to last commit, FIFO high-water mark.
+PERF_payload := verilator/pl_perf verilator/pl_random verilator-ch64/pl_perf
+
+# Every output known after reset from X; the same bench runs on the netlist (make gls).
+TBS_payload += tb_pl_gls_reset
+RTL_tb_pl_gls_reset      := $(FLIST_payload)
+FILES_tb_pl_gls_reset    := $(PL_T)/tb_pl_gls_reset.sv
+CHECKERS_tb_pl_gls_reset := $(CHECKERS_tb_fast_payload)
+TESTS_tb_pl_gls_reset    := pl_gls_reset
+GLS_TESTS_payload        := pl_gls_reset
+# The flattened netlist has lost NUM_CH and ADDR_W, which the testbench sets.
+GLS_PARAMS_payload       := NUM_CH:ev_in ADDR_W:burst_base
+COVER_payload := $(PL_T)/pl_cover.sv $(PL_T)/pl_cover_bind.sv
