@@ -15,7 +15,10 @@ build=${B:-build}
 mkdir -p "$work"
 
 # Killed only if the test fails for a reason other than a build error or a wall-clock time-out;
-# an eqy row counts only if eqy proves the copy equivalent.
+# an eqy row counts only if eqy proves the copy equivalent. Each eqy run has a wall-clock limit
+# (EQY_TIMEOUT seconds, 900 by default), so an undecided proof cannot stall the campaign; a run
+# stopped at the limit is a survivor, never a proof.
+eqy_timeout=${EQY_TIMEOUT:-900}
 if [ -n "$one" ]; then
   row=$(awk -F'\t' -v id="$one" '!/^#/ && $1 == id' "$table")
   IFS=$'\t' read -r id file line class old new test waiver <<<"$row"
@@ -31,8 +34,12 @@ if [ -n "$one" ]; then
       "$root/$file" >"$dir/$file"
     if [ "$sim" = eqy ]; then
       cp -r "$root/rtl" "$dir/gold"
-      (cd "$dir" && eqy -j 2 -f "$(dirname "$table")/$name.eqy" -d eqy >eqy.log 2>&1)
-      if grep -q 'DONE (PASS, rc=0)' "$dir/eqy.log"; then
+      (cd "$dir" && timeout -k 30 "$eqy_timeout" eqy -j 2 -f "$(dirname "$table")/$name.eqy" -d eqy \
+        >eqy.log 2>&1)
+      eqy_status=$?
+      if [ "$eqy_status" -eq 124 ] || [ "$eqy_status" -eq 137 ]; then
+        result=survived reason="eqy did not decide within $eqy_timeout s"
+      elif grep -q 'DONE (PASS, rc=0)' "$dir/eqy.log"; then
         result=equivalent reason="proved by $name.eqy"
       else
         result=survived reason="eqy did not prove it: $(tail -n 1 "$dir/eqy.log")"
