@@ -1333,8 +1333,8 @@ module tb_fast_payload;
     tb_edge               = 0;
     tb_resets             = 0;
     tb_resets_seen        = 0;
-    // Line codes sent: 0 to 3 (codes 4 to 6 wait for the formatter inside the payload to take them).
-    tb_line_codes         = 4;
+    // Line codes sent: every code 0 to 6 (the receiver model decodes all seven).
+    tb_line_codes         = 7;
     tb_strobe_gap         = 0;
     tb_strobe_left        = 0;
     tb_expect_no_drop     = 1'b0;
