@@ -35,5 +35,5 @@ COVER_formatter := $(FF_T)/ff_cover.sv $(FF_T)/ff_cover_bind.sv
 GLS_TESTS_formatter := ff_gls_reset ff_enable ff_reset
 # Deliberate one-line RTL faults (test bugs, applied to a copy) and their eqy configurations.
 MUTANTS_formatter := $(FF_T)/mutants/mutants.tsv
-# The hand-made table (mutants/handmade.tsv) is not registered: its fault H1 is read as
-# equivalent, but no eqy proof of it has finished, and an undecided row would fail make mutants.
+# The hand-made fault H1 of mutants/handmade.tsv, proved equivalent by mutants/H1.eqy.
+MUTANTS_HANDMADE_formatter := $(FF_T)/mutants/handmade.tsv
