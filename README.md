@@ -1,23 +1,29 @@
 # word-pack
 
 Digital blocks, in Verilog-2005, for the data chain of the FAST particle instrument: a
-bit-true rebuild of its 1993 data compressor and the companion blocks around it. Each block
-has its own RTL folder and file list, specification, tests and flow settings, and is usable
-alone; the only files they share are the small wrappers in `rtl/common/`.
+bit-true rebuild of its 1993 data compressor, the companion blocks around it, the on-board
+payload subsystem that joins three of them, and a bit synchronizer for the ground side. Each
+block has its own RTL folder and file list, specification, tests and flow settings, and is
+usable alone; the only files they share are the small wrappers in `rtl/common/` (the payload
+uses three blocks through their top modules and file lists).
 
 | block | top module | what it does | specification | state |
 | --- | --- | --- | --- | --- |
 | compressor | `fast_compressor` | 14-, 16- and 12-bit (BBF) count words to 8-bit quasi-log codes, over request/grant ports | `doc/compressor.rst` | release 1.0 |
-| expander | `fast_expander` | ground side: code byte and mode back to a 16-bit count, step and error, valid/ready streams | `doc/expander.rst` | first version |
-| counter bank | `fast_counter_bank` | `NUM_CH` 14-bit event counters, snapshot at each interval boundary, burst and averaged words to a write port | `doc/counter_bank.rst` | first version |
-| formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in NRZ-L, NRZ-M, NRZ-S or Bi-phase-L | `doc/formatter.rst` | first version |
-| frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | first version |
-| shared wrappers | -- | reset synchronizer, bit synchronizer, stream slice, 1R1W RAM | `doc/common.rst` | used by the blocks |
+| expander | `fast_expander` | ground side: code byte and mode back to a 16-bit count, step and error, valid/ready streams | `doc/expander.rst` | release 1.0 |
+| counter bank | `fast_counter_bank` | `NUM_CH` 14-bit event counters, snapshot at each interval boundary, burst and averaged words to a write port | `doc/counter_bank.rst` | release 1.0 |
+| formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in seven line codes | `doc/formatter.rst` | release 1.0 |
+| frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | release 1.0 |
+| payload subsystem | `fast_payload` | counter bank, accumulation memory on an SRAM macro, compressor, packetizer, code FIFO and formatter on one clock: pulses in, telemetry line out | `doc/payload.rst` | first version, layout open |
+| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | first version |
+| shared wrappers | -- | reset and bit synchronizers, stream slice, 1R1W and one-port RAMs, RNRZ-L randomizer and derandomizer | `doc/common.rst` | used by the blocks |
 
-"First version" means: specification, RTL, lint and elab clean, the specification's tests
-in Icarus and Verilator, bound checkers and cover points in Verilator, `make coverage` at its
-thresholds, and one `make pnr` with gate-level tests. Formal proofs and a mutation campaign
-exist for the compressor only.
+"Release 1.0" means: all the block's features, its specification, RTL, lint and elab clean,
+the specification's tests in Icarus and Verilator, bound checkers and cover points, `make
+coverage` at its thresholds, `make formal` and a mutation campaign of 30 drawn faults, and
+`make pnr` with gate-level tests on the released RTL; its known issues hold no data corruption
+and no hang. "First version" means the same without formal proofs and mutants (they come with
+the release); the payload's layout is not closed yet (see its section and the known issues).
 
 ## Compressor, release 1.0
 
@@ -73,7 +79,7 @@ Figures (what ran on the released RTL):
   unrouted, 0 router DRC violations; its gate-level tests `top_corners`, `top_jobs`,
   `top_reset` and `gls_reset` pass on the synthesized netlist.
 
-## Expander
+## Expander, release 1.0
 
 The ground-side inverse of the compression maps: a code byte and its mode (the compressor's
 mode codes) give back a 16-bit count, the code's step (log2 of the counts it stands for) and
@@ -82,36 +88,67 @@ stage-1 skid buffer, then one shifter for all modes into the output register); n
 codes or values. Reconstruction rule per beat: floor (the smallest count that compresses to
 the code) or mid-step. Specification: `doc/expander.rst`.
 
+Release 1.0 contains the units of `rtl/expander/expander.f` (`fx_decode`, `fx_place`, the top
+level and the shared `wp_stream_slice` and `wp_reset_sync`), the specification, the tests, the
+formal harnesses of `formal/expander/` and `formal/common/`, the mutant tables of
+`tests/expander/mutants/` and the flow settings. None of its known issues is a data corruption
+or a hang.
+
 Parameter `TAG_W` (default 8). Ports: input stream `code_valid`, `code_ready`, `code_byte`,
 `code_mode`, `code_last`, `code_tag`, with `rule_mid` sampled at each accepted beat; output
 stream `count_valid`, `count_ready`, `count_value`, `count_step`, `count_error`,
 `count_last`, `count_tag`. `code_ready` is a flop: no combinational path from `count_ready`.
 
-Figures:
+Figures (what ran on the released RTL):
 
 - `make test BLOCK=expander`: 19 runs, all passing: `fx_exhaustive` (every code of every
   mode, both rules, against a table model typed from the maps), `fx_corners`,
   `fx_round_trip` (every word of each mode's legal range against the compressor's reference
   model, and every code back through it), `fx_stream`, `fx_reserved_stream`, `fx_reset`,
   `fx_perf` and `fx_gls_reset` in Icarus and Verilator; `fx_xinit` from random initial
-  state; `fx_stream` and `fx_reset` with `TAG_W` = 1.
+  state; `fx_stream` and `fx_reset` with `TAG_W` = 1. The port checker also holds every
+  delivered beat's value and step to the decode tables (`a_value`).
 - `make perf BLOCK=expander` (`fx_perf`): latency 2 clocks (target: at most 3); 1,000 codes
   back to back in 1,002 clocks (one code per clock).
 - `make coverage BLOCK=expander`: 50/50 lines, 22/22 branches, 79 of 79 cover points.
-- `make pnr BLOCK=expander`: 456 synthesized cells; worst setup slack +12.296 ns (slow) and
-  +13.170 ns (fast), worst hold slack +0.309 ns (slow) and +0.131 ns (fast); 0 of 583
-  signal nets unrouted, 0 router DRC violations; `fx_gls_reset`, `fx_corners` and
-  `fx_reset` pass on the synthesized netlist.
+- `make formal BLOCK=expander`: two harnesses, every property proved unbounded (abc pdr),
+  every cover task reached. `fx_formal_top` (`TAG_W` = 2) follows a beat picked at random:
+  beats out equal beats in minus the beats held (no loss, no duplicate, order kept); valid
+  and payload hold while stalled; `code_ready` is a function of flops; a reserved-mode beat
+  gives value 0, step 0 and the error flag; every output 0 in reset. `fx_formal_value`: the
+  picked beat's value and step are those of the decode tables (typed into the harness) for
+  its code, mode and rule. `make formal BLOCK=common` (`wp_formal_slice`): the stream slice
+  loses, duplicates and reorders no beat, and its `in_ready` comes from a flop. Each property
+  is also concurrent SVA in the bound checkers, run in every Verilator build.
+- `make mutants BLOCK=expander`: 30 drawn faults (15 control, 15 datapath, the `shuf` draw in
+  the table's header), 29 killed by their tests, 1 proved equivalent by `eqy` (M15: the
+  slice's output data reset value, never read without its valid flag), none waived. The two
+  faults made by hand earlier (skid-before-input priority swapped in `wp_stream_slice`; the
+  reserved-mode mask on the value removed) are proved equivalent by `eqy`
+  (`tests/expander/mutants/handmade.tsv`, run by `make mutants`).
+- `make pnr BLOCK=expander` (on the released RTL, unchanged since the first version): 456
+  synthesized cells; worst setup slack +12.296 ns (slow) and +13.170 ns (fast), worst hold
+  slack +0.309 ns (slow) and +0.131 ns (fast); 0 of 583 signal nets unrouted, 0 router DRC
+  violations; `fx_gls_reset`, `fx_corners` and `fx_reset` pass on the synthesized netlist.
 
-## Counter bank
+## Counter bank, release 1.0
 
 `NUM_CH` 14-bit saturating counters of asynchronous discriminator pulses (`ev_in`, through
 `wp_sync_bit`); at each interval boundary (internal timer or `intv_strobe`) every count is
 copied to a snapshot bank and the counter restarts in the same edge. A dump sequencer then
 writes the snapshot as 16-bit burst words and, on the N-th interval of an averaging period,
 the 16-bit saturating sums of an accumulator RAM (`wp_ram_1r1w`), into two ping-pong banks
-per region, over a request/grant write port with the compressor's hold-until-grant rule.
-Specification: `doc/counter_bank.rst`.
+per region, over a request/grant write port with the compressor's hold-until-grant rule. A
+boundary at the edge that posts a dump's last word takes its snapshot and starts the next
+dump at once, on the other bank, with the bases sampled at that boundary and its own sequence
+number (`doc/counter_bank.rst`, section "Back-to-back dumps"); only a boundary while a dump
+still writes after its edge overruns. Specification: `doc/counter_bank.rst`.
+
+Release 1.0 contains the units of `rtl/counter_bank/counter_bank.f` (`cb_event_in`,
+`cb_interval`, `cb_counters`, `cb_dump`, the top level and the shared `wp_reset_sync`,
+`wp_sync_bit`, `wp_ram_1r1w` and `wp_stream_slice`), the specification, the tests, three formal
+harnesses, the mutant table and the flow settings. Its known issues hold no data corruption and
+no hang for a sink that keeps the port rules of the specification (section "Top-level ports").
 
 Parameters `NUM_CH` (default 16, 1 to 64) and `ADDR_W` (default 10). Ports: `ev_in`,
 `enable`, `intv_strobe`; configuration `intv_len` (24 bits, 0 selects the strobe),
@@ -119,107 +156,317 @@ Parameters `NUM_CH` (default 16, 1 to 64) and `ADDR_W` (default 10). Ports: `ev_
 `wr_data`, `wr_gnt`; dump status `dump_valid` with `dump_bank`, `dump_avg`,
 `dump_avg_bank`, `dump_seq`, `dump_sat`, `dump_partial`; `overrun`, `overrun_count`, `busy`.
 
-Figures:
+Figures (what ran on the released RTL):
 
-- `make test BLOCK=counter_bank`: 46 runs, all passing: 16 tests and `cb_gls_reset` in
-  Icarus and Verilator, `cb_xinit` from random initial state, five tests each at
-  `NUM_CH` = 1 and 64, `cb_banks` at `ADDR_W` = 6.
+- `make test BLOCK=counter_bank`: 50 runs, all passing: 17 tests and `cb_gls_reset` in
+  Icarus and Verilator, `cb_xinit` from random initial state, six tests each at `NUM_CH` = 1
+  and 64 (`cb_latency`, `cb_max_rate`, `cb_overrun`, `cb_random`, `cb_perf`, `cb_last_post`),
+  `cb_banks` at `ADDR_W` = 6. `cb_last_post` puts a timer or strobe boundary on the edge of a
+  dump's last post (by the first word's grant delay and by a last word held to that edge) and
+  one clock either side, for burst and averaged dumps, with the bases changed at the boundary;
+  it fails on the first version's rule.
 - `make perf BLOCK=counter_bank` (`cb_perf`, `cb_max_rate`; from the boundary edge to the
   edge where `dump_valid` is sampled high, grant every cycle): burst dump 19 clocks at
   `NUM_CH` = 16 (target 20), with averages 35 (target 38); at 1: 4 (5) and 5 (8); at 64: 67
   (68) and 131 (134). Every channel at f_clk/4 at once: no event lost (48,167 events at 16
   channels, 562,013 at 64).
-- `make coverage BLOCK=counter_bank`: 32/32 lines, 72/72 branches, 50 of 50 cover points.
-- `make pnr BLOCK=counter_bank` at `NUM_CH` = 16: 4,725 synthesized cells (975 flops, the
-  accumulator RAM among them); worst setup slack +11.040 ns (slow) and +12.663 ns (fast),
-  worst hold slack +0.301 ns (slow) and +0.123 ns (fast); 0 of 5,361 signal nets unrouted,
-  0 router DRC violations; `cb_gls_reset` and `cb_latency` pass on the synthesized netlist.
+- `make coverage BLOCK=counter_bank`: 32/32 lines, 74/74 branches, 53 of 53 cover points.
+- `make formal BLOCK=counter_bank`: three harnesses, every property proved unbounded (abc
+  pdr), every cover task reached. `cb_formal_counters` (`NUM_CH` = 2): each snapshot is the
+  count of a reference counter that saturates at 16,383. `cb_formal_interval` (interval
+  lengths 0 to 7): run, boundary timing of timer and strobe, sequence number, first and last
+  interval of a period against N. `cb_formal_dump` (`NUM_CH` = 2, `ADDR_W` = 3): a snapshot is
+  taken exactly at a boundary with no dump writing after its edge, otherwise the overrun
+  pulse; one `dump_valid` per dump taken, with its bank, flags and number; every write inside
+  the region of the bank its dump names; request and payload held until the grant; with
+  grant every cycle a dump ends within `NUM_CH` + 4 and 2 x `NUM_CH` + 6 clocks. Each property
+  is also concurrent SVA in the bound checkers.
+- `make mutants BLOCK=counter_bank`: 30 drawn faults (15 control, 15 datapath), 28 killed by
+  their tests, 2 proved equivalent by `eqy` (M16, M28: reset values overwritten before any
+  use), none waived. M29, the first version's take rule, is killed by `cb_last_post`.
+- `make lint`: also at `NUM_CH` = 1 and 64, Verilator `-Wall` and slang.
+- `make pnr BLOCK=counter_bank` at `NUM_CH` = 16: 4,760 synthesized cells; worst setup
+  slack +10.839 ns (slow) and +12.588 ns (fast), worst hold slack +0.301 ns (slow) and +0.128
+  ns (fast); 0 of 5,423 signal nets unrouted, 0 violations in the router's DRC report (its own
+  checker, run again on the final database, reports 1 marker, printed and not judged);
+  `cb_gls_reset` and `cb_latency` pass on the synthesized netlist.
 
-## Formatter
+## Formatter, release 1.0
 
 Builds fixed-length telemetry minor frames (Class I structure of *Complex Format
 Synchronization and Decommutation*, "Simple PCM frame formats"): a sync pattern of 2 to 4
 words, a subframe ID word, then data bytes from an input stream, or the fill byte where no
 byte is ready at the slot's sampling edge; optionally the complemented sync on the frame
-whose ID is 0. Serialized MSB first at a bit period of 2 to 65,536 clocks in NRZ-L, NRZ-M,
-NRZ-S or Bi-phase-L. Configuration is sampled once per frame; an out-of-range setting is
-clamped and flagged, never a frame of the wrong length. Specification: `doc/formatter.rst`.
+whose ID is 0. Serialized MSB first at a bit period of 2 to 65,536 clocks in one of seven line
+codes of *IRIG 106 Telemetry Standards*, Chapter 4: NRZ-L, NRZ-M, NRZ-S, Bi-phase-L,
+Bi-phase-M, Bi-phase-S and RNRZ-L (the shared `wp_randomizer`, 1 + x^14 + x^15, ahead of NRZ-L,
+held at its start state while the line is idle and continuous across frames); code 7 is
+reserved, sent as NRZ-L and flagged. Configuration is sampled once per frame; an out-of-range
+setting is clamped and flagged, never a frame of the wrong length. Specification:
+`doc/formatter.rst`.
+
+Release 1.0 contains the units of `rtl/formatter/formatter.f` (sequencer, serializer, line
+encoder, the top level and the shared `wp_reset_sync` and `wp_randomizer`), the specification,
+the tests, the formal harness of `formal/formatter/`, the mutant table of
+`tests/formatter/mutants/` and the flow settings. None of its known issues is a data
+corruption or a hang.
 
 Ports: input stream `in_valid`, `in_ready`, `in_data`; configuration `cfg_enable`,
 `cfg_sync_pattern`, `cfg_sync_len`, `cfg_frame_len`, `cfg_subframe_len`,
-`cfg_sync_complement`, `cfg_fill`, `cfg_line_code`, `cfg_bit_period` (0 = 65,536); line
-`line_out`, `bit_clk`, `bit_strobe`; status `frame_start`, `frame_id`, `frame_clamped`,
-`fill_count`, `frames_sent`.
+`cfg_sync_complement`, `cfg_fill`, `cfg_line_code` (3 bits; codes 0 to 3 as in the first
+version), `cfg_bit_period` (0 = 65,536); line `line_out`, `bit_clk`, `bit_strobe`; status
+`frame_start`, `frame_id`, `frame_clamped`, `fill_count`, `frames_sent`.
 
-Figures:
+Figures (what ran on the released RTL):
 
-- `make test BLOCK=formatter`: 25 runs, all passing: nine top-level tests against an
-  independent receiver model (every line code at bit periods 2, 3, 4 and 65,536; input
-  always, never and randomly ready; every sync length; shortest and longest frames;
-  subframe lengths 1 and 256; configuration changes, clamping, enable and reset mid-frame;
-  a random test), two unit tests and `ff_gls_reset`, in Icarus and Verilator; `ff_xinit` from
+- `make test BLOCK=formatter`: 27 runs, all passing: ten top-level tests against an
+  independent receiver model that decodes all seven codes with its own derandomizer
+  (`ff_line_codes`: codes 0 to 3 at bit periods 2, 3, 4 and 65,536, as in the first version;
+  `ff_line_codes_new`: codes 4 to 7 at the same periods, the RNRZ-L worked example, code 7
+  clamped; input always, never and randomly ready; every sync length; shortest and longest
+  frames; subframe lengths 1 and 256; configuration changes, clamping, enable and reset
+  mid-frame; `ff_random`, every code drawn), two unit tests (the encoder against its own
+  model of all seven codes) and `ff_gls_reset`, in Icarus and Verilator; `ff_xinit` from
   random initial state.
-- `make coverage BLOCK=formatter`: 52/52 lines, 46/46 branches, 52 of 52 cover points.
-- `make pnr BLOCK=formatter`: 1,516 synthesized cells; worst setup slack +10.824 ns (slow)
-  and +12.591 ns (fast), worst hold slack +0.311 ns (slow) and +0.131 ns (fast); 0 of 1,839
+- `make coverage BLOCK=formatter`: 59/59 lines, 50/50 branches, 71 of 71 cover points.
+- `make formal BLOCK=formatter` (`ff_formal_top`): proved unbounded (abc pdr): `in_ready` only
+  for a decided data slot, never two clocks in a row; the ID below its frame's subframe
+  length; no underrun (the serializer stops only where the sequencer has stopped, at any legal
+  bit period); the line, bit clock and strobe at the idle level whenever the serializer is not
+  running; every output 0 in reset. Checked to depth 80 only, not proved (the `open` task, a
+  bounded check of the first shortest frame at the smallest period): every frame has exactly
+  its committed number of slots, one `in_ready` per data slot, the strobe period, no stall;
+  these run as SVA in `ff_frame_checker` in every Verilator test. The cover task reaches its
+  points within depth 76.
+- `make mutants BLOCK=formatter`: 30 drawn faults (15 control, 15 datapath), 27 killed by
+  their tests, 1 proved equivalent by `eqy` (M04: the first-word flag's reset value), 2 waived
+  with their reasons in the table (M17, M29: read as equivalent, not proved). The fault made by
+  hand earlier (period and line code reloaded at every word take) is proved equivalent by
+  `eqy` at the flattened top level (`tests/formatter/mutants/handmade.tsv`, run by `make
+  mutants`).
+- `make pnr BLOCK=formatter`: 1,491 synthesized cells; worst setup slack +10.799 ns (slow)
+  and +12.546 ns (fast), worst hold slack +0.310 ns (slow) and +0.131 ns (fast); 0 of 1,809
   signal nets unrouted, 0 router DRC violations; `ff_gls_reset`, `ff_enable` and `ff_reset`
   pass on the synthesized netlist.
 
-## Frame synchronizer
+## Frame synchronizer, release 1.0
 
 The ground-side frame synchronizer for playback: it takes a serial PCM stream (`pcm_clk` and
 `pcm_data`, asynchronous, through `wp_sync_bit`, up to 10 Mbps at 50 MHz), decodes NRZ-L,
-NRZ-M or NRZ-S, finds the minor frames by correlating the last 32 bits with the sync
-pattern within a bit-error tolerance (SEARCH, CHECK, LOCK, FLYWHEEL, after *USB Input-based
-PCM Decommutation by Software*, sections 4.2 and 4.3), keeps lock through bit errors,
-missing syncs and, with the slip window, one-bit slips, and delivers every word of each
-frame in LOCK and FLYWHEEL with its index, frame number, subframe index and frame quality.
-Subframe lock by consecutive ID words or by the complemented sync. Specification:
-`doc/frame_sync.rst`.
+NRZ-M, NRZ-S or RNRZ-L (code 6, through the shared `wp_derandomizer`; the Bi-phase codes 3 to
+5 and code 7 are read as NRZ-L, since a bit clock cannot carry Bi-phase), finds the minor
+frames by correlating the last 8 x S bits with the sync pattern within a bit-error tolerance
+(SEARCH, CHECK, LOCK, FLYWHEEL, after *USB Input-based PCM Decommutation by Software*,
+sections 4.2 and 4.3), searching only once the window holds 8 x S bits received since reset
+or restart, keeps lock through bit errors, missing syncs and, with the slip window, one-bit
+slips, and delivers every word of each frame in LOCK and FLYWHEEL with its index, frame
+number, subframe index and frame quality. Subframe lock by consecutive ID words or by the
+complemented sync. Specification: `doc/frame_sync.rst`.
+
+Release 1.0 contains the units of `rtl/frame_sync/frame_sync.f` (bit input and line decode,
+correlator, frame state machine, word output, subframe unit, the top level and the shared
+`wp_reset_sync`, `wp_sync_bit` and `wp_derandomizer`), the specification, the tests, the
+formal harnesses of `formal/frame_sync/`, the mutant tables of `tests/frame_sync/mutants/` and
+the flow settings. None of its known issues is a data corruption or a hang.
 
 Ports: `pcm_clk`, `pcm_data`, `restart`; configuration (sampled on entry to SEARCH)
 `cfg_sync_pattern`, `cfg_sync_len`, `cfg_frame_len`, `cfg_search_tol`, `cfg_check_tol`,
-`cfg_lock_tol`, `cfg_check_frames`, `cfg_flywheel_frames`, `cfg_polarity`, `cfg_line_code`,
-`cfg_slip_window`, `cfg_sf_mode`, `cfg_sf_id_pos`, `cfg_subframe_len`, `cfg_sf_check_frames`;
-words (no backpressure) `out_valid`, `out_word`, `out_word_index`, `out_frame_start`,
-`out_frame_num`, `out_sf_index`, `out_sf_lock`, `out_sync_found`, `out_sync_errors`,
-`out_inverted`; status `stat_state`, `stat_sf_lock`, `stat_frames_locked`,
+`cfg_lock_tol`, `cfg_check_frames`, `cfg_flywheel_frames`, `cfg_polarity`, `cfg_line_code` (3
+bits), `cfg_slip_window`, `cfg_sf_mode`, `cfg_sf_id_pos`, `cfg_subframe_len`,
+`cfg_sf_check_frames`; words (no backpressure) `out_valid`, `out_word`, `out_word_index`,
+`out_frame_start`, `out_frame_num`, `out_sf_index`, `out_sf_lock`, `out_sync_found`,
+`out_sync_errors`, `out_inverted`; status `stat_state`, `stat_sf_lock`, `stat_frames_locked`,
 `stat_lock_losses`, `stat_slips`.
 
 Figures:
 
-- `make test BLOCK=frame_sync`: 39 runs, all passing: 15 top-level tests against a bit-level
+- `make test BLOCK=frame_sync`: 45 runs, all passing: 16 top-level tests against a bit-level
   model of the specification's state machine (every transition, every tolerance edge,
-  flywheel, slips both ways, false syncs, polarity, line codes, bit errors, subframe lock by
-  ID and by complemented sync, restart, configuration, reset, random data, counters), three
-  unit tests and `fs_gls_reset`, in Icarus and Verilator; `fs_xinit` from random initial
-  state. The stream generator runs the bit clock at 5 clocks per bit and slower, at random
-  phase with jitter.
-- `make perf BLOCK=frame_sync`: lock at bit n0 + C x F (the sync of the (C+1)-th frame) in
-  all 17 cases of `fs_acquire` (C = 1 to 7); t errors accepted and t + 1 refused for t = 0
-  to 7 in SEARCH, CHECK and LOCK; W missing syncs held and SEARCH at the (W+1)-th, for W =
-  1, 7, 11, 15; 8 one-bit slips recovered in LOCK with the window on, no lock lost;
-  `fs_random_data`: 500,000 bits of random data at zero tolerance, no CHECK entered.
-- `make test BLOCK=system` (`sys_loopback`, Icarus and Verilator): the formatter's line into
-  the synchronizer in nine rounds (NRZ-L, NRZ-M, NRZ-S, bit periods 5 to 26 clocks, sync
-  lengths 2 to 4, ID word or complemented sync, bit errors in the syncs): every round locks
-  at the 4th frame with no loss, and every data byte and fill slot of every delivered frame
-  is checked in order.
-- `make coverage BLOCK=frame_sync`: 62/62 lines, 120/120 branches, 60 of 60 cover points.
-- `make pnr BLOCK=frame_sync`: 2,362 synthesized cells; worst setup slack +11.087 ns (slow)
-  and +12.699 ns (fast), worst hold slack +0.303 ns (slow) and +0.129 ns (fast); 0 of 2,551
-  signal nets unrouted, 0 router DRC violations; `fs_gls_reset` and `fs_polarity` pass on the
+  flywheel, slips both ways, false syncs, polarity, every line code 0 to 7 with RNRZ-L from
+  the start state, joined mid-stream and inverted, bit errors, subframe lock by ID and by
+  complemented sync, restart, configuration, reset, random data, counters, and
+  `fs_window_fill`), three unit tests and `fs_gls_reset`, in Icarus and Verilator; `fs_xinit`
+  from random initial state; four runs of 2.5 x 10^6 random bits in the `long` build. The
+  stream generator runs the bit clock at 5 clocks per bit and slower, at random phase with
+  jitter, with its own randomizer.
+- `fs_window_fill` (`make test`): a pattern within the search tolerance of all zeros sent as
+  the first bits after a reset and after a restart, S = 1 to 4: CHECK at the 8 x S-th bit
+  received and nowhere before, in all eight cases; it fails on the first version's RTL.
+- `make perf BLOCK=frame_sync`: lock at bit n0 + C x F in all 17 cases of `fs_acquire` (C = 1
+  to 7); t errors accepted and t + 1 refused for t = 0 to 7 in SEARCH, CHECK and LOCK; W
+  missing syncs held and SEARCH at the (W+1)-th, for W = 1, 7, 11, 15; 8 one-bit slips
+  recovered in LOCK; no lock on random data at zero tolerance: 10^7 bits as four runs of
+  2.5 x 10^6 on four seeds (`verilator-long/fs_random_data`, `_2`, `_3`, `_4`), no CHECK
+  entered.
+- `make coverage BLOCK=frame_sync`: 66/67 lines, 124/124 branches, 67 of 67 cover points (the
+  line not hit is `wp_derandomizer`'s restart arm, which the block ties off).
+- `make formal BLOCK=frame_sync`: two harnesses, every property proved unbounded (abc pdr),
+  every cover task reached. `fs_formal_fsm`: only the specification's state transitions,
+  SEARCH at a restart, no search hit before the window holds 8 x S bits since reset or
+  restart, every status counter steps by at most one and saturates. `fs_formal_delivery`:
+  words only for frames in LOCK or FLYWHEEL, none at a restart edge, a frame start only for a
+  delivered frame and one per frame. Not proved: word index below the frame length (see the
+  known issues). Each property is also concurrent SVA in the bound checkers.
+- `make mutants BLOCK=frame_sync`: 30 drawn faults (15 control, 15 datapath), 25 killed by
+  their tests, 5 proved equivalent by `eqy` (M08, M09, M16, M24, M26: the sync-length clamp's
+  branch for 4 and reset values overwritten at the first edge after reset before anything
+  reads them), none waived; the fault made by hand earlier (the delivery flag never dropped in
+  SEARCH) is proved equivalent by `eqy` at the flattened top level
+  (`tests/frame_sync/mutants/handmade.tsv`).
+- `make pnr BLOCK=frame_sync`: 2,457 synthesized cells; worst setup slack +11.227 ns (slow)
+  and +12.746 ns (fast), worst hold slack +0.303 ns (slow) and +0.129 ns (fast); 0 of 2,681
+  signal nets unrouted, 0 router DRC violations in the router's report (the sign-off check's
+  criterion; the router's own checker run again on the final database reports 2 markers,
+  which the check prints and does not judge); `fs_gls_reset` and `fs_polarity` pass on the
   synthesized netlist.
+
+## Payload subsystem, first version (layout open)
+
+The instrument's data path on one clock: discriminator pulses in, a line-coded telemetry
+stream out. `fast_payload` joins the counter bank, the compressor and the formatter, each
+through its own top module and unchanged (`rtl/payload/payload.f` names their file lists),
+around one accumulation memory (`wp_ram_1p`: the SRAM macro `RM_IHPSG13_1P_1024x16_c2_bm_bist`
+in the layout, a behavioural model in lint, elaboration and simulation), and adds four units:
+`pl_mem_arb` (one access per clock; the counter bank's writes are granted at once, the
+compressor's reads in every clock without a write, read data the clock after the grant),
+`pl_job_seq` (from each dump a burst job, 14->8, and on the N-th interval an averaged job,
+16->8, through a queue of four; a job starts only when the code FIFO has room for its whole
+packet, else it is dropped whole and counted; a dump that starts into the bank of a job not
+done is a collision, flagged in that packet and counted), `pl_packetizer` (one packet per
+job: a 6-byte header with marker 0xE5, kind, saturation, partial and bank flags, sequence
+number, drops and overruns since the previous packet; the `NUM_CH` code bytes in channel
+order; a 2-byte trailer with the illegal-word count and the collision and compressor-error
+flags) and `pl_code_fifo` (`CODE_DEPTH` bytes behind `wp_ram_1r1w`; a packet becomes readable
+only once committed, so fill never falls inside one). The three blocks leave reset from the
+payload's synchronized reset. Specification: `doc/payload.rst`.
+
+Parameters `NUM_CH` (default 16, 1 to 64), `ADDR_W` (default 10; the macro only at 10) and
+`CODE_DEPTH` (default 512, a power of two from 2 x `PKT_LEN` to 32,768); `PKT_LEN` = `NUM_CH` +
+8 bytes. A wrong `NUM_CH` or `CODE_DEPTH` fails elaboration. Every output comes from a flop.
+
+| group | ports | role |
+| --- | --- | --- |
+| events | `ev_in` | discriminator pulses, asynchronous |
+| counter bank | `cb_enable`, `intv_strobe`, `intv_len`, `avg_len`, `burst_base`, `avg_base` | the counter bank's configuration, passed through; the bases place the memory's regions |
+| payload | `enable` | queue jobs and send packets; low: the running packet finishes, waiting jobs are dropped and counted |
+| formatter | `cfg_enable`, `cfg_sync_pattern`, `cfg_sync_len`, `cfg_frame_len`, `cfg_subframe_len`, `cfg_sync_complement`, `cfg_fill`, `cfg_line_code` (3 bits), `cfg_bit_period` | the formatter's configuration, passed through; `cfg_fill` must not be 0xE5 |
+| line | `line_out`, `bit_clk`, `bit_strobe` | the formatter's serial output |
+| block status | `frame_start`, `frame_id`, `frame_clamped`, `fill_count`, `frames_sent`, `dump_valid`, `dump_bank`, `dump_avg`, `dump_avg_bank`, `dump_seq`, `dump_sat`, `dump_partial`, `overrun`, `overrun_count`, `cb_busy` | the formatter's and the counter bank's status, passed through |
+| payload status | `packets_sent`, `packets_dropped`, `collisions`, `job_errors`, `fifo_high_water`, `busy` | 16-bit saturating counters, high-water mark in bytes, busy |
+
+Design figures of the specification (worked out, sections "Shortest interval" and "Line rate
+and drops"): no collision at any line rate for intervals of at least T_min = 28 x `NUM_CH` +
+32 clocks (60, 480 and 1,824 at `NUM_CH` 1, 16, 64); no drop while the line carries at least
+twice the packets' bytes per interval and `CODE_DEPTH` >= 4 x `PKT_LEN` + 8.
+
+Figures:
+
+- `make lint BLOCK=payload`, `make elab BLOCK=payload`: clean (1,120 cells after `opt`, the
+  two RAMs as memories).
+- `make test BLOCK=payload`: 33 runs, all passing: `pl_basic`, `pl_random`, `pl_drops`,
+  `pl_collision`, `pl_min_interval`, `pl_enable`, `pl_reset`, `pl_avg_len`, `pl_saturation`,
+  `pl_perf` and `pl_gls_reset` in Icarus and Verilator, `pl_xinit` from random initial state,
+  four or five of them at `NUM_CH` = 1 and 64, `pl_error` with a memory too small for the jobs
+  (`NUM_CH` = 12, `ADDR_W` = 3). Every packet on the line is parsed from the formatter's
+  receiver model and checked byte for byte: header, the codes against the compressor's
+  reference model applied to the counter bank model's words, trailer, order, drops. Bound
+  checkers: one grant per clock and the priority rule, request held until grant, the FIFO
+  never over- or underflows, packet framing, no counter bank overrun caused by the payload.
+- `make perf BLOCK=payload` (`pl_perf`, worst-case words): burst job 103 to 199 clocks,
+  averaged job 135 to 231 (start to done) at `NUM_CH` = 16; `dump_valid` to the commit of the
+  dump's last packet at most 436 clocks (T_min 480); FIFO high-water mark 43 bytes; at
+  `NUM_CH` = 64: 263 to 775 and 391 to 903 clocks, 1,684 (T_min 1,824), 132 bytes.
+- `make test BLOCK=system` (`sys_payload`): the payload's line into `pcm_frame_sync` with the
+  formatter's bit clock, the packet parser on its words and `fast_expander` on the codes:
+  every recovered count within its code's step of the model's count (22 packets, 352 counts).
+- `make coverage BLOCK=payload`: 149/163 lines (91.4 %), 232/250 branches (92.8 %) over its file
+  list (the payload's units and the three blocks it instantiates), 12 of 12 cover points.
+- `make pnr BLOCK=payload`: not passing. One attempt, on the RTL before the three blocks'
+  reset was moved to the payload's synchronized reset: 24,210 synthesized cells (0.575 mm2
+  with the macro, a 1,140 um die), worst setup slack +10.85 ns and worst hold slack +0.03 ns
+  (slow corner, into the macro's address pins) and +0.48 ns (fast) after global route;
+  detailed route did not converge (15,036 violations after its first pass, more in the
+  second) and was stopped. No sign-off and no gate-level run of a payload netlist.
+
+## Bit synchronizer, first version
+
+The ground side's bit synchronizer: it recovers the bit timing of a raw line level (`line_in`,
+asynchronous, through `wp_sync_bit` and a three-sample majority filter) with a second-order
+digital loop: a 32-bit NCO, a phase detector that reads the NCO phase at each transition
+(folded onto the half bit for Bi-phase), proportional and integral terms as shifts (the
+integral shift normalized to the rate), the frequency term clamped to +-1/64 of the programmed
+rate. Each bit is decided by integrate and dump over its cell (half cells for Bi-phase, each
+decision straddling the transition the code always has); the Bi-phase half-bit ambiguity is
+resolved from the half that always carries a transition; NRZ-L, NRZ-M, NRZ-S, Bi-phase-L/M/S
+and RNRZ-L (shared `wp_derandomizer`) are decoded to NRZ-L bits, given as a strobe and bit and
+as a regenerated bit clock and data for `pcm_frame_sync` (rising edge mid-bit; at f_clk/8 each
+phase at least 3 clocks). A lock detector over a window of transitions, a dropout timer and a
+16-bit saturating lock-loss counter; a loss of lock restarts acquisition and samples the
+configuration. Specification: `doc/bit_sync.rst` (loop equations, gains and their ranges,
+bandwidth and damping at the defaults).
+
+No parameters. Ports: `line_in`, `restart`; configuration (sampled at restart, reset release
+and each acquisition restart) `cfg_line_code` (3 bits, the formatter's codes; 7 read as
+NRZ-L), `cfg_nco_inc` (rate = f_clk x inc / 2^32), `cfg_kp_shift`, `cfg_ki_shift`,
+`cfg_lock_window`, `cfg_lock_count`, `cfg_unlock_count`, `cfg_dropout_bits`; bits
+`out_strobe`, `out_bit`, `out_clk`, `out_data`; status `stat_lock`, `stat_lock_losses`,
+`stat_freq_offset` (the loop's frequency term, the measured offset).
+
+Figures (targets of the specification's test plan; each test fails when its target is missed):
+
+- `make test BLOCK=bit_sync`: 31 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
+  `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`,
+  `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters` and `bs_gls_reset` in
+  Icarus and Verilator (the Icarus runs shorter, no 1 kbps), `bs_xinit` from random initial
+  state. A line generator in its own time base (real-valued bit period, asynchronous to `clk`,
+  rate offset and steps, jitter, one-clock glitches, runs without transitions, dropouts, all
+  seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after
+  lock and checks every bit, counting errors and slips.
+- `make perf BLOCK=bit_sync` (Verilator): every code from 1 kbps to its fastest rate (f_clk/8
+  for the NRZ codes and RNRZ-L, f_clk/16 for Bi-phase) at +1 %, 0 errors, 0 slips; lock within
+  149 bit times at worst over 100 acquisitions per code and rate with random offsets within
+  +-1 % (limit 256); 10^5 bits per code with +-1/8 bit jitter at the fastest rate and at 50
+  clocks per bit (+-1 %), 0 errors, 0 slips; 2 x 10^4 bits per case with one-clock glitches
+  (NRZ codes at 16 and 50 clocks per bit, Bi-phase at 32), 0 errors; 64-bit runs without a
+  transition at +-1 % on a line without jitter, no bit lost; a step from -1 % to +1 % in lock,
+  no loss, the frequency term within 0.09 % of the offset; the line stopped and restarted:
+  lock lost once and found again within 67 bit times; `out_clk` phases, setup and hold at
+  least 3 clocks at f_clk/8.
+- `make test BLOCK=system`: `sys_bitsync`, the formatter's line alone through the bit
+  synchronizer into the frame synchronizer, all seven codes, the bit synchronizer programmed
+  at the formatter's rate and 1 % above and below: every sync, ID and data or fill slot of
+  every delivered frame checked (21 rounds, 4,769 data bytes); `sys_chain`, events through
+  the payload, its line alone through the bit synchronizer and the frame synchronizer, the
+  packet parser and the expander: every recovered count within its code's step (7 rounds,
+  896 counts).
+- `make coverage BLOCK=bit_sync`: 38/38 lines, 71/76 branches (93.4 %) of its own RTL; no cover-point
+  file is registered yet, and the target says so (cover points come with the release).
+- `make pnr BLOCK=bit_sync`: on the RTL before three review renames of signals (no logic
+  change; the flow's synthesis of the final RTL gives the same cells, cell for cell): 4,387
+  synthesized cells (489 flops), 63,673 um2 placed in a 420 um die; worst setup slack +10.969
+  ns (slow) and +12.661 ns (fast), worst hold slack +0.305 ns (slow) and +0.129 ns (fast); 0 of
+  4,319 signal nets unrouted, 0 router DRC violations; sign-off PASS. That run registered no
+  gate-level test; `bs_gls_reset` and `bs_reset` pass on the final RTL's synthesized netlist
+  (`make gls BLOCK=bit_sync GLS_NETLIST=...`), and they are now `GLS_TESTS_bit_sync`. A run of
+  `make pnr` on the final tree had not finished routing when this was written.
 
 ## Shared wrappers
 
 `rtl/common/`: `wp_reset_sync` (asynchronous assert, release two edges after `rst_n`
 rises), `wp_sync_bit` (two-flop synchronizer per independent bit), `wp_stream_slice`
-(valid/ready slice, a two-entry skid buffer with every output from a flop) and
-`wp_ram_1r1w` (one synchronous write and one synchronous read port, read-first, flops at
-these sizes). Specification: `doc/common.rst`. `make test BLOCK=common`: `wp_slice_stream`,
-`wp_sync_levels` and `wp_ram_rw` in Icarus, Verilator and from random initial state, 9
-runs, all passing; the bound slice checker runs in the slice's own test.
+(valid/ready slice, a two-entry skid buffer with every output from a flop), `wp_ram_1r1w`
+(one synchronous write and one synchronous read port, read-first, flops at these sizes),
+`wp_ram_1p` (one port, one access a clock, read data the clock after; the SRAM macro
+`RM_IHPSG13_1P_1024x16_c2_bm_bist` in a layout that sets `WP_RAM_1P_MACRO`, with its BIST and
+mask pins inactive, a behavioural model otherwise) and `wp_randomizer` / `wp_derandomizer`
+(RNRZ-L of *IRIG 106 Telemetry Standards*, Chapter 4: 15 stages, 1 + x^14 + x^15, start
+state all ones on reset and restart). They are signed off with the blocks that use them.
+Specification: `doc/common.rst`. `make test BLOCK=common`: `wp_slice_stream`,
+`wp_sync_levels`, `wp_ram_rw`, `wp_ram_1p_rw`, `wp_rand_example`, `wp_rand_stream` and
+`wp_derand_sync` in Icarus and Verilator, five of them also from random initial state, 19
+runs, all passing (the randomizer tests against their own model of the polynomial, the RAM
+tests against their own memory model); the bound slice checker runs in the slice's own test.
+`make formal BLOCK=common`: `wp_formal_slice`, proved unbounded.
 
 ## Build and test
 
@@ -234,10 +481,16 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` on a fresh clone of this release, on an 8-core machine: 560 s wall, lint, elab,
-formal, mutants and coverage passing, and `170 passed, 0 failed` (compressor 30, counter
-bank 46, expander 19, formatter 25, frame synchronizer 39, system 2, common 9). It was not
-timed on a 2-core machine.
+`.ci/run` (empty `HOME`) on a fresh clone of commit 872b046, on the 8-core machine while
+layouts ran beside it: 37.6 minutes wall; lint, elab, formal (16 harnesses, every prove task
+proved unbounded, and the formatter's `open` task bounded to depth 80, as listed) and mutants
+(five tables, each passing) pass; coverage passes for every block but the payload, whose 89.6 %
+of lines at that commit was below the 90 % threshold (the next commit's bench sends every line
+code and reaches 91.4 %: `make coverage BLOCK=payload`); `262 passed, 0 failed` (compressor 30,
+counter bank 50, expander 19, formatter 27, frame synchronizer 45, payload 33, bit synchronizer
+31, system 8, common 19). The commits after it (that bench change, the formatter's hand-made
+fault proved, mutant-table headers, this README) were checked by the targets they touch, not by
+a second `.ci/run`. It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -247,7 +500,9 @@ timed on a 2-core machine.
 - `make lint`: for each block with a top module, Verilator `--lint-only -Wall` on its file list
   (`FLIST_<block>`, compressor: `rtl/compressor/compressor.f`) with the waivers of
   `rtl/lint_waivers.vlt` (each with its reason), and slang with `-Wextra -Werror`; both on each
-  localparam include file alone too (compressor: `fc_defs.vh`); then Verible's format check
+  localparam include file alone too (compressor: `fc_defs.vh`); both again at each parameter
+  set of `LINT_PARAMS_<block>` (counter bank: `NUM_CH` = 1 and 64; Verilator refuses a
+  parameter the top does not have); then Verible's format check
   (`.verible-format`) on every `.v`, `.vh`, `.sv` and `.svh` file under `rtl/`, `tests/` and
   `formal/` (with `BLOCK`, under that block's folders). A missing tool fails the target.
 - `make test`: builds each testbench in Verilator (with `--assert`, the bound checkers, the
@@ -273,20 +528,27 @@ timed on a 2-core machine.
   (abc pdr, unbounded) and a cover task that shows its properties are not vacuous. An
   undecided or timed-out task fails the target. The same properties run as concurrent SVA in
   the bound checkers.
-- `make mutants`: each block's table of deliberate one-line RTL faults (compressor: the 30 of
-  `tests/mutants/mutants.tsv`, lines drawn once with `shuf`, the command in the table's header),
-  one job each: applied to a copy of `rtl/` under `build/mutants/<block>/` and run against the
-  test the table names; a fault proved equivalent names its `eqy` configuration instead. The
-  named tests' results on the unchanged RTL are this build's own Icarus runs of them (those of
-  `make test`), and each must pass. Fails on any survivor that is not proved or waived, or a
-  table that is not 30 faults, half in control logic, with at most two waived.
+- `make mutants`: each block's table of deliberate one-line RTL faults (`MUTANTS_<block>`:
+  compressor `tests/mutants/mutants.tsv`, the released companion blocks
+  `tests/<block>/mutants/mutants.tsv`; 30 faults each, lines drawn once with `shuf`, the command
+  in each table's header), one job each: applied to a copy of `rtl/` under
+  `build/mutants/<block>/` and run against the test the table names; a fault proved equivalent
+  names its `eqy` configuration (in the table's folder) instead, and each `eqy` run stops at
+  `EQY_TIMEOUT` seconds (900), a stopped proof counting as a survivor. The named tests' results
+  on the unchanged RTL are this build's own Icarus runs of them (those of `make test`), and each
+  must pass. Fails on any survivor that is not proved or waived, or a table that is not 30
+  faults, half in control logic, with at most two waived. A block's faults made by hand
+  (`MUTANTS_HANDMADE_<block>`, same columns; expander, formatter, frame synchronizer) run the
+  same way outside the 30, and each must be killed or proved.
 - `make coverage`: per block, over the coverage data that the block's `verilator/` and
   `verilator-xinit/` runs wrote (the runs of `make test`; variant runs are not counted), then
   `tests/coverage_report.sh` with the block's file list and cover-point file: line and branch
   coverage of its RTL must each reach 90%, and every cover point (compressor:
   `tests/compressor/fc_cover.sv`, one per cover point of the specification's test plan) must
-  be hit. Exclusions would go in `rtl/coverage_waivers.vlt`, each with its reason; there are
-  none.
+  be hit. A block with no cover-point file (the bit synchronizer, until its release) is held to
+  lines and branches only, and the report prints "cover properties: NOT CHECKED". The payload's
+  RTL counts the three blocks it instantiates too. Exclusions would go in
+  `rtl/coverage_waivers.vlt`, each with its reason; there are none.
 - `make pnr` (release, not per landing): for each block with `flow/<block>/config.mk`
   (compressor: IHP SG13G2 at 50 MHz), empties `build/pnr/<block>`, runs the OpenROAD flow
   (`$FLOW_HOME`), then the shared sign-off check `flow/signoff.tcl` (fails on negative setup
@@ -295,7 +557,13 @@ timed on a 2-core machine.
   and prints the figures. `NUM_CORES` defaults to 4.
 - `make gls`: the synthesized netlist (`1_2_yosys.v`, or `GLS_NETLIST=<file>` with
   `BLOCK=<name>`) in Icarus with the kit's cell models, zero delay, flops from X; compressor:
-  `top_corners`, `top_jobs`, `top_reset` and `gls_reset`.
+  `top_corners`, `top_jobs`, `top_reset` and `gls_reset`. A block with a hard macro adds the
+  kit's model of it (`GLS_MODELS_<block>`, with `GLS_DEFINES_<block>`: the payload's SRAM
+  model with `-DFUNCTIONAL`); a block without `GLS_TESTS_<block>` fails `make gls`, and so
+  `make pnr`.
+- File lists: a line `-f <list>` names another block's list (the payload's), whose words come
+  in its place in the test builds and in `make coverage`; Verilator, slang and Yosys read such
+  lines themselves.
 
 | block | simulator | testbench | tests |
 | --- | --- | --- | --- |
@@ -311,19 +579,26 @@ timed on a 2-core machine.
 | expander | Verilator, Icarus | `tb_fx_gls_reset` | `fx_gls_reset` |
 | expander | Verilator, random initial state | `tb_fast_expander` | `fx_xinit` |
 | expander | Verilator, `TAG_W` = 1 (`tag1`) | `tb_fast_expander` | `fx_stream`, `fx_reset` |
-| counter bank | Verilator, Icarus | `tb_fast_counter_bank` | `cb_latency`, `cb_max_rate`, `cb_narrow`, `cb_random_phase`, `cb_counter_sat`, `cb_acc_sat`, `cb_avg_len`, `cb_banks`, `cb_strobe`, `cb_timer`, `cb_enable`, `cb_overrun`, `cb_overrun_sat`, `cb_reset`, `cb_random`, `cb_perf` |
+| counter bank | Verilator, Icarus | `tb_fast_counter_bank` | `cb_latency`, `cb_max_rate`, `cb_narrow`, `cb_random_phase`, `cb_counter_sat`, `cb_acc_sat`, `cb_avg_len`, `cb_banks`, `cb_strobe`, `cb_timer`, `cb_enable`, `cb_overrun`, `cb_overrun_sat`, `cb_reset`, `cb_random`, `cb_perf`, `cb_last_post` |
 | counter bank | Verilator, Icarus | `tb_cb_gls_reset` | `cb_gls_reset` |
 | counter bank | Verilator, random initial state | `tb_fast_counter_bank` | `cb_xinit` |
-| counter bank | Verilator, `NUM_CH` = 1 (`ch1`) and 64 (`ch64`) | `tb_fast_counter_bank` | `cb_latency`, `cb_max_rate`, `cb_overrun`, `cb_random`, `cb_perf` |
+| counter bank | Verilator, `NUM_CH` = 1 (`ch1`) and 64 (`ch64`) | `tb_fast_counter_bank` | `cb_latency`, `cb_max_rate`, `cb_overrun`, `cb_random`, `cb_perf`, `cb_last_post` |
 | counter bank | Verilator, `ADDR_W` = 6 (`aw6`) | `tb_fast_counter_bank` | `cb_banks` |
-| formatter | Verilator, Icarus | `tb_fast_frame_formatter` | `ff_line_codes`, `ff_input_gaps`, `ff_sync_lengths`, `ff_frame_lengths`, `ff_config_change`, `ff_config_clamp`, `ff_enable`, `ff_reset`, `ff_random` |
+| formatter | Verilator, Icarus | `tb_fast_frame_formatter` | `ff_line_codes`, `ff_line_codes_new`, `ff_input_gaps`, `ff_sync_lengths`, `ff_frame_lengths`, `ff_config_change`, `ff_config_clamp`, `ff_enable`, `ff_reset`, `ff_random` |
 | formatter | Verilator, Icarus | `tb_ff_line_encoder`, `tb_ff_serializer`, `tb_ff_gls_reset` | `ff_encoder_codes`, `ff_serializer_cells`, `ff_gls_reset` |
 | formatter | Verilator, random initial state | `tb_fast_frame_formatter` | `ff_xinit` |
-| frame synchronizer | Verilator, Icarus | `tb_pcm_frame_sync` | `fs_acquire`, `fs_tolerance_edges`, `fs_flywheel`, `fs_slip`, `fs_false_sync`, `fs_polarity`, `fs_line_codes`, `fs_bit_errors`, `fs_subframe_id`, `fs_subframe_comp`, `fs_restart`, `fs_config`, `fs_reset`, `fs_random_data`, `fs_counters` |
+| frame synchronizer | Verilator, Icarus | `tb_pcm_frame_sync` | `fs_acquire`, `fs_tolerance_edges`, `fs_flywheel`, `fs_slip`, `fs_false_sync`, `fs_polarity`, `fs_line_codes`, `fs_bit_errors`, `fs_subframe_id`, `fs_subframe_comp`, `fs_restart`, `fs_config`, `fs_reset`, `fs_random_data`, `fs_counters`, `fs_window_fill` |
 | frame synchronizer | Verilator, Icarus | `tb_fs_bit_in`, `tb_fs_correlator`, `tb_fs_frame_fsm`, `tb_fs_gls_reset` | `fs_bit_in_codes`, `fs_correlator_counts`, `fs_fsm_transitions`, `fs_gls_reset` |
 | frame synchronizer | Verilator, random initial state | `tb_pcm_frame_sync` | `fs_xinit` |
-| system | Verilator, Icarus | `tb_sys_loopback` | `sys_loopback` (formatter into frame synchronizer) |
-| common | Verilator, Icarus, random initial state | `tb_wp_stream_slice`, `tb_wp_sync_bit`, `tb_wp_ram_1r1w` | `wp_slice_stream`, `wp_sync_levels`, `wp_ram_rw` |
+| frame synchronizer | Verilator, 2.5 x 10^6 random bits (`long`) | `tb_pcm_frame_sync` | `fs_random_data`, `fs_random_data_2`, `fs_random_data_3`, `fs_random_data_4` |
+| payload | Verilator, Icarus | `tb_fast_payload`, `tb_pl_gls_reset` | `pl_basic`, `pl_random`, `pl_drops`, `pl_collision`, `pl_min_interval`, `pl_enable`, `pl_reset`, `pl_avg_len`, `pl_saturation`, `pl_perf`, `pl_gls_reset` |
+| payload | Verilator, random initial state | `tb_fast_payload` | `pl_xinit` |
+| payload | Verilator, `NUM_CH` = 1 (`ch1`) and 64 (`ch64`) | `tb_fast_payload` | `pl_basic`, `pl_random`, `pl_collision`, `pl_min_interval` (and `pl_perf` at 64) |
+| payload | Verilator, `NUM_CH` = 12 in 8 words (`reject`) | `tb_fast_payload` | `pl_error` |
+| bit synchronizer | Verilator, Icarus | `tb_pcm_bit_sync`, `tb_bs_gls_reset` | `bs_codes`, `bs_rates`, `bs_offset`, `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`, `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_gls_reset` |
+| bit synchronizer | Verilator, random initial state | `tb_pcm_bit_sync` | `bs_xinit` |
+| system | Verilator, Icarus | `tb_sys_loopback`, `tb_sys_payload`, `tb_sys_bitsync`, `tb_sys_chain` | `sys_loopback` (formatter into frame synchronizer), `sys_payload` (payload into frame synchronizer and expander), `sys_bitsync` (formatter line alone through the bit synchronizer into the frame synchronizer), `sys_chain` (events to counts through payload, bit synchronizer, frame synchronizer and expander) |
+| common | Verilator, Icarus, random initial state | `tb_wp_stream_slice`, `tb_wp_sync_bit`, `tb_wp_ram_1r1w`, `tb_wp_ram_1p`, `tb_wp_randomizer` | `wp_slice_stream`, `wp_sync_levels`, `wp_ram_rw`, `wp_ram_1p_rw`, `wp_rand_example`, `wp_rand_stream`, `wp_derand_sync` |
 
 A test is chosen with `+test=<name>` and its seed with `+seed=<n>`; it ends with one line
 `RESULT: PASS <test>` or `RESULT: FAIL <test> <reason>`. What each test does is in its block's
@@ -331,7 +606,8 @@ specification, section "Test plan".
 
 ## Layout
 
-    rtl/common/              shared wrappers: reset and bit synchronizers, stream slice, RAM
+    rtl/common/              shared wrappers: reset and bit synchronizers, stream slice, RAMs,
+                             RNRZ-L randomizer and derandomizer
     rtl/<block>/             a block's units, its localparam include file, its file list
                              <block>.f and its lint waivers (each with its reason)
     rtl/lint_waivers.vlt     Verilator lint waivers shared by every block
@@ -339,13 +615,16 @@ specification, section "Test plan".
     tests/<block>/           a block's testbenches, models, bound checkers, cover points
                              and tests.mk, its registration with the Makefile (the format is
                              described in tests/compressor/tests.mk)
+    tests/<block>/mutants/   a released companion block's mutant tables and eqy configurations
     tests/common/            unit tests of the shared wrappers
-    tests/system/            tests of two blocks together (formatter into synchronizer)
-    tests/mutants/           the compressor's mutant table, its runner, two eqy configurations
+    tests/system/            tests of several blocks together
+    tests/mutants/           the mutant runner, the compressor's table and eqy configurations
     tests/run_test.sh        runs one simulation under a time limit and records its verdict
     tests/coverage_report.sh merges coverage data and checks it
-    formal/compressor/       SymbiYosys harnesses and their .sby files
-    flow/<block>/            OpenROAD flow settings and timing constraints of a block
+    formal/<block>/          SymbiYosys harnesses and their .sby files (formal/common: the
+                             stream slice)
+    flow/<block>/            OpenROAD flow settings and timing constraints of a block (payload:
+                             also its macro placement and power grid)
     flow/signoff.tcl         the sign-off check of make pnr, for every block
     doc/<block>.rst          the specifications (doc/common.rst: the shared wrappers)
     Makefile, .ci/run        build targets; CI entry point
@@ -355,7 +634,7 @@ specification, section "Test plan".
 One list for every block, the block first on each line. Runs listed as `sim:test` would also
 be in the Makefile's `KNOWN_FAIL` (they still run and are reported, and the closing line
 counts them, but they do not fail `make test`); no run is listed there now. None of the
-compressor's entries is a data corruption or a hang of a block whose memory and sink keep the
+entries is a data corruption or a hang of a released block whose memory and sink keep the
 port rules of its specification.
 
 - all blocks: `make pnr`'s sign-off check finds nets with no wire, not opens inside a wire;
@@ -367,11 +646,10 @@ port rules of its specification.
 - all blocks: line and branch coverage count no points on continuous assignments; toggle and
   expression coverage are not collected. The compressor's counter toggle enables and
   descriptor check are measured only by its cover points.
-- all blocks: `make lint` checks each block at its default parameters; the counter bank at
-  `NUM_CH` = 1 and 64 is compiled and run by the `ch1` and `ch64` variant builds of
-  `make test` (Verilator `-Wall` is not applied to them).
-- companion blocks: no formal harnesses and no mutant tables yet (the compressor has both);
-  they come with each block's release.
+- all blocks: `make lint` checks each block at its default parameters and at the sets of
+  `LINT_PARAMS_<block>` (counter bank: `NUM_CH` = 1 and 64); the other variant builds
+  (compressor `ADDR_W` = 4, counter bank `ADDR_W` = 6, payload `NUM_CH` = 1, 12 and 64) are
+  compiled and run by `make test` only (Verilator `-Wall` is not applied to them).
 - build: `make -j` counts jobs, not cores; each `sby` job runs two engines and each Verilator
   build `VL_JOBS` threads, so CI can load more cores than it was given.
 - build: the Verilator test builds carry line and branch coverage (so that `make coverage`
@@ -426,18 +704,14 @@ port rules of its specification.
 - expander: the shared stream-slice checker is not bound inside the expander, because it
   holds the whole slice payload to the stream rule and `rule_mid` may change at any time;
   the expander's own checkers cover its ports.
-- expander: two hand-made faults (skid-before-input priority swapped, error mask on the
-  value removed) survive the tests; read as equivalent, not proved.
-- counter bank: a boundary in the clock that posts a dump's last word counts as an overrun
-  (one flop decides), although the snapshot bank would be free; it costs one clock of margin
-  per interval.
 - counter bank: a lost N-th interval drops that period's sums (no averaged words, the next
   period starts afresh); `dump_sat` is also set by a word exactly at its ceiling.
 - counter bank: `NUM_CH` outside 1 to 64 is not refused at elaboration (documented only).
 - counter bank: a rising edge at random phase is always counted at the third edge in
   simulation (no metastability), so the model's allowance for the fourth is never used.
-- counter bank, formatter, expander: bound checkers and cover points name internal RTL
-  signals; a rename in the RTL breaks the Verilator builds.
+- every block but the compressor: bound checkers, cover points, formal harnesses and `eqy`
+  configurations name internal RTL signals; a rename in the RTL breaks the Verilator builds or
+  a proof until they follow.
 - counter bank, formatter: some Icarus runs are long (`cb_acc_sat` about 80 s,
   `ff_line_codes` about 225 s, `ff_config_clamp` about 70 s: the P = 65,536 frames and the
   saturation runs); the Verilator runs of the same tests take seconds.
@@ -451,32 +725,143 @@ port rules of its specification.
 - formatter: in Bi-phase-L the rising edge of `bit_clk` sits on the mid-cell transition, so
   it cannot sample a Bi-phase-L line; a receiver decodes that code from the line.
 - formatter: reset loses a byte already taken from the input for a slot not yet sent.
-- formatter: one hand-made fault (period and line code reloaded at every word take)
-  survives; read as equivalent, not proved. The sequencer checker has no "ID below the
-  subframe length" property; the receiver model checks the ID sequence.
 - common: the wrappers' unit tests were run against faults applied at their ports only; the
   wrappers have no mutant table, no coverage report of their own (they are covered inside
   the blocks that use them) and `wp_reset_sync` has no unit test.
-- frame synchronizer: `fs_random_data` runs 500,000 bits in Verilator against the
-  specification's test plan figure of 10^7 (what fits in about 20 s with coverage on);
-  Icarus runs 10^5. `fs_bit_errors` (25,000 bits per rate) and `fs_counters` (no
-  saturation) are shorter in Icarus than in Verilator.
 - frame synchronizer: only one alternate sync candidate is kept in CHECK, so a second false
   match inside the same frame still costs one frame of lock time.
 - frame synchronizer: a slip that comes with a missing sync is not recovered by the slip
   window (tested in LOCK only); FLYWHEEL and SEARCH find the stream again.
 - frame synchronizer: in complemented-sync subframe mode, automatic polarity is read as
-  normal (the two cases cannot be told apart); Bi-phase-L is not decoded (read as NRZ-L).
-- frame synchronizer: the shift register holds zeros after reset, so a pattern within the
-  search tolerance of all zeros could match them.
+  normal (the two cases cannot be told apart); the Bi-phase codes 3 to 5 and code 7 are read
+  as NRZ-L (a bit clock cannot carry Bi-phase: `pcm_bit_sync` decodes them from the line).
 - frame synchronizer: the state-machine model of the top-level tests and that of
   `fs_fsm_transitions` are the same author's reading of the specification, not independent
   of each other. The bench never puts a bit-clock edge on a `clk` edge, so capture one edge
   late (metastability) is not modelled; bit errors in `sys_loopback` go into sync cells only.
-- frame synchronizer: one hand-made fault (the delivery flag never dropped in SEARCH)
-  survives; read as equivalent, not proved.
 - frame synchronizer: some Icarus runs are long (`fs_random_data` about 60 s, `fs_acquire`
   about 54 s, `fs_bit_errors` about 45 s on a loaded machine).
+- all blocks: each simulation run has a 600 s wall-clock limit; the longest runs come near it
+  on a loaded machine (`icarus:ff_line_codes` took 549 s at a load of about 19 on 8 cores, 225
+  s when the machine was quieter; `verilator-long/fs_random_data*` 218 to 414 s).
+- build: each `eqy` proof of `make mutants` has a 900 s wall-clock limit (`EQY_TIMEOUT`); a
+  proof stopped there counts as a survivor. The proofs take 10 to 300 s here (the formatter's
+  M04 up to about 20 minutes on a heavily loaded machine); a slower machine needs a higher limit.
+- counter bank: the formal harnesses are of three units with small parameters (`cb_interval`
+  at lengths 0 to 7: with the 24-bit length the proof was undecided after 300 s; `cb_counters`
+  and `cb_dump` at `NUM_CH` = 2, `ADDR_W` = 3) and take the asynchronous reset as synchronous;
+  `cb_formal_dump` takes the snapshot as a free input, so it proves addresses, handshakes,
+  timing and status, not word values (the scoreboard checks those).
+- counter bank: counter saturation is held by the proof but not shown by a cover trace (16,383
+  steps); the dump-time SVA applies only to dumps granted in every cycle since their boundary.
+- counter bank: the shortest timer interval that never overruns with grant every cycle is W + 2
+  clocks (W words in the dump); worked out from the timing, no test measures it.
+- compressor, counter bank, expander, formatter, frame synchronizer: `make mutants` kills only in
+  Icarus, so it does not exercise the bound checkers; the `eqy` proofs run the units or the
+  block at the parameters of each configuration (counter bank `NUM_CH` = 2, `ADDR_W` = 3).
+- expander: the formal harnesses run at `TAG_W` = 2 and 1 and take the asynchronous reset as
+  synchronous; `fx_formal_value` and the checker's `a_value` share one typed-in table by one
+  author (the testbenches' table model is a separate one).
+- formatter: four properties are checked formally only to depth 80 from reset with S = 2, L = 4
+  and P = 2 assumed (the first shortest frame), not proved: every frame has exactly its
+  committed slots, one `in_ready` per data slot, the strobe period, no stall. abc pdr decided
+  none of them within 400 s, nor the slot counts with P = 2 to 4 and frames of up to 7 words;
+  they run as SVA in `ff_frame_checker` in every Verilator test.
+- formatter: two drawn mutants are waived, the most the rule allows (M17: the last frame's fill
+  count's reset value, written before it is read; M29: the last-slot flag, read only with a
+  pending decision); both read as equivalent, not proved.
+- formatter: the formal harness reads the commit strobe, the decided slot's kind and the run
+  flags by hierarchical name and takes the asynchronous reset as synchronous.
+- formatter: in RNRZ-L the first 14 cells after idle go out unscrambled, and a run of ones from
+  the start state stays ones (all ones is the start state); inherent in the code and its start
+  state, stated in the specification.
+- formatter: in Icarus, `ff_line_codes_new` leaves out P = 65,536 for Bi-phase-M, Bi-phase-S and
+  RNRZ-L (the Verilator run has them); `ff_config_change` changes the line code among codes 0
+  to 3 only.
+- frame synchronizer: "word index below the frame length" and the index part of "one frame
+  start per delivered frame" are not proved formally: abc pdr was undecided after 600 s,
+  k-induction to depth 24 stopped at traces from unreachable states, and a bounded check from
+  reset reached depth 30, short of the first delivered frame (about 34 steps); the output
+  checker holds them in simulation.
+- frame synchronizer: the cover task of `fs_formal_fsm` does not reach FLYWHEEL back to LOCK or
+  FLYWHEEL exhausted (56 events or more from reset); the simulation cover points do. The
+  harnesses cut the design at the correlator's outputs and take the asynchronous reset as
+  synchronous.
+- frame synchronizer: the test plan's 10^7 random bits run as four runs of 2.5 x 10^6 on four
+  seeds, not one stream: one run of 10^7 went past the 600 s limit on a loaded machine.
+- frame synchronizer: in RNRZ-L one line error gives three decoded errors (bits n, n+14, n+15),
+  and a stream joined mid-way may give up to 15 wrong bits before the derandomizer has
+  synchronized itself; inherent in the code. No test injects a line bit error in code 6.
+- counter bank, frame synchronizer: in the release layouts the router's own checker, run again
+  on the final database, reports 1 and 2 markers that `make pnr`'s sign-off check prints but
+  does not judge (its criterion is the router's report, 0 violations); they were not inspected.
+- frame synchronizer: `wp_derandomizer`'s restart arm is the one line of the block's RTL that
+  coverage does not reach: the block ties that input low.
+- frame synchronizer: the hand-made fault (delivery flag never dropped in SEARCH) is proved by
+  `eqy` at the flattened top level from an all-zero start of both copies with reset free at
+  every step, not from an unknown start; the `eqy` configurations name RTL nets, so a rename
+  makes the proof fail (not pass) until the configuration follows.
+- payload: `make pnr BLOCK=payload` does not pass: one attempt (on the RTL before the blocks'
+  reset moved to the payload's synchronized reset) reached global route with worst setup slack
+  +10.85 ns and hold +0.03 ns (slow, into the macro's address pins) / +0.48 ns (fast), and its
+  detailed route did not converge (15,036 violations after the first pass; stopped). No second
+  attempt was made; likely causes are the macro's signal pins off the Metal2 track grid (3 of
+  108 aligned) and the Metal5 stripes over the macro. No gate-level test of a payload netlist.
+- payload: `cfg_fill` = 0xE5 (the packet marker) is not refused; a receiver then cannot tell
+  fill from a packet start (the specification states the rule; the formatter's configuration is
+  passed through unchanged).
+- payload: `4 x NUM_CH <= 2^ADDR_W` is not checked at elaboration: a smaller memory is a defined
+  configuration in which the compressor rejects every job and the packets are padded and
+  flagged (tested by the `reject` build).
+- payload: the code FIFO's 4,096 bits are flops (about 4,100 of the 24,210 synthesized cells),
+  as arrays of this size are in this project; the kit's two-port 512 x 8 macro would replace
+  them behind `wp_ram_1r1w` alone.
+- payload: T_min (28 x `NUM_CH` + 32 clocks) and the no-drop line rate are sufficient bounds
+  worked out from the job times, not exact thresholds; between the "no drop" and "drops
+  certain" rates, drops depend on the phase of the frames against the dumps.
+- payload: collisions are found from the counter bank's write count and bank bits, not from
+  addresses: a change of `burst_base` or `avg_base` onto a pending job's words is not flagged.
+- payload: the header's drop and overrun counts are 8 bits and saturate at 255 between packets
+  (the status ports count in full); the packet has no checksum, so a line bit error in a code
+  byte is not detected by the packet.
+- payload: the compressor's reads are granted in every clock without a write, so during a dump
+  a read waits up to 2 x `NUM_CH` clocks (the counter bank never waits); with `enable` low,
+  waiting jobs are dropped and counted, not kept.
+- payload: the drop decision (room at a start, the reason of each drop) is checked cycle by
+  cycle only by the bound checker, in Verilator builds; `collisions` is checked as at least the
+  bank starts that flagged a received packet, and as 0 at intervals of T_min or more.
+- payload: `pl_avg_len` (N 9 to 16) and `pl_saturation`'s sums at 65,535 run in Verilator
+  only; `sys_payload` runs NRZ-L, NRZ-M and NRZ-S at `NUM_CH` = 16, with no bit errors.
+- payload, bit synchronizer: no formal harnesses and no mutant tables yet; they come with each
+  block's release.
+- bit synchronizer: the 64-bit-run target is tested on a line without jitter only; with +-1/8
+  bit of jitter the frequency term wanders (about 0.16 % rms at the defaults, estimated) and
+  at 8 clocks per bit a run starting 3 sigma out exceeds the specification's half-bit drift
+  budget; `cfg_ki_shift` >= 10 is the setting for long runs on a jittery line.
+- bit synchronizer: Bi-phase data that gives boundary and mid-cell transitions equally
+  (Bi-phase-L all ones or zeros, -M all ones, -S all zeros) cannot show which half is the
+  boundary: the block does not lock on it, and once locked keeps its half.
+- bit synchronizer: `out_strobe`, `out_bit` and `out_clk` run whether locked or not, and only
+  `stat_lock` says when the bits are good; a half-bit flip during acquisition gives one
+  garbage bit.
+- bit synchronizer: the integral gain is normalized to the rate only to a factor of two, so
+  the damping at the defaults ranges over 0.5 to 0.71 (NRZ) and 0.87 to 1.22 (Bi-phase);
+  worked out, not measured.
+- bit synchronizer: a two-sample glitch passes the majority filter as data, and a clock phase
+  can then be 2 clocks (within the frame synchronizer's limits by reasoning); no test drives
+  two-sample glitches, and the glitch tests run without jitter or offset.
+- bit synchronizer: the Icarus runs are shorter than the Verilator runs (no 1 kbps;
+  `bs_jitter` 3,000 bits a case at the fastest rate and 500 at 50 clocks per bit, against the
+  test plan's 10^4 for Icarus; four acquisitions a case): Icarus runs this bench at about
+  10,000 clocks a second on a loaded machine.
+- bit synchronizer: the scoreboard checks bits only while `stat_lock` is high and skips the 16
+  bits after each lock; the Bi-phase codes' 64-cell runs are tested at 0 % offset only
+  (`bs_ambiguity`); the strobe-rate and lock-window checkers are loose by design.
+- bit synchronizer: `sys_bitsync` injects no bit errors and uses the ID-word subframe mode
+  only; `sys_chain` uses one channel count and frame length per round, and Icarus runs 3 of
+  its 7 rounds.
+- common: `wp_ram_1p` builds the macro only at 1024 x 16; asked for it at another size (the
+  define set), elaboration fails.
 
 ## Tools
 
@@ -487,6 +872,8 @@ port rules of its specification.
 | slang | 11.0.0 | `lint` |
 | Yosys (with `read_slang`) | 0.69 | `elab` |
 | Verible (`verible-verilog-format`) | build of 2026-06-09 | `lint` |
+| SymbiYosys (`sby`) with Yosys's abc and Yices | SBY v0.68 | `formal`, `mutants` |
+| eqy | as installed with SymbiYosys | `mutants` |
 | GNU make, g++, coreutils `timeout` | make 4.4.1 (`ci` needs 4.4 or later), g++ 12.4 | all targets |
 | OpenROAD flow scripts, IHP SG13G2 kit | as installed in `$FLOW_HOME`, `$PDK_ROOT` | `pnr` |
 
