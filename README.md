@@ -441,14 +441,11 @@ Figures (targets of the specification's test plan; each test fails when its targ
   896 counts).
 - `make coverage BLOCK=bit_sync`: 38/38 lines, 71/76 branches (93.4 %) of its own RTL; no cover-point
   file is registered yet, and the target says so (cover points come with the release).
-- `make pnr BLOCK=bit_sync`: on the RTL before three review renames of signals (no logic
-  change; the flow's synthesis of the final RTL gives the same cells, cell for cell): 4,387
-  synthesized cells (489 flops), 63,673 um2 placed in a 420 um die; worst setup slack +10.969
-  ns (slow) and +12.661 ns (fast), worst hold slack +0.305 ns (slow) and +0.129 ns (fast); 0 of
-  4,319 signal nets unrouted, 0 router DRC violations; sign-off PASS. That run registered no
-  gate-level test; `bs_gls_reset` and `bs_reset` pass on the final RTL's synthesized netlist
-  (`make gls BLOCK=bit_sync GLS_NETLIST=...`), and they are now `GLS_TESTS_bit_sync`. A run of
-  `make pnr` on the final tree had not finished routing when this was written.
+- `make pnr BLOCK=bit_sync` (IHP SG13G2, 20 ns clock, 6 ns input and output delays, 420 um
+  die): 4,387 synthesized cells; worst setup slack +10.357 ns (slow) and +12.429 ns (fast),
+  worst hold slack +0.306 ns (slow) and +0.130 ns (fast); 0 of 4,313 signal nets unrouted, 0
+  violations in the router's DRC report (its own checker on the final database prints 2
+  markers, not judged); `bs_gls_reset` and `bs_reset` pass on the synthesized netlist.
 
 ## Shared wrappers
 
@@ -792,9 +789,10 @@ port rules of its specification.
 - frame synchronizer: in RNRZ-L one line error gives three decoded errors (bits n, n+14, n+15),
   and a stream joined mid-way may give up to 15 wrong bits before the derandomizer has
   synchronized itself; inherent in the code. No test injects a line bit error in code 6.
-- counter bank, frame synchronizer: in the release layouts the router's own checker, run again
-  on the final database, reports 1 and 2 markers that `make pnr`'s sign-off check prints but
-  does not judge (its criterion is the router's report, 0 violations); they were not inspected.
+- counter bank, frame synchronizer, bit synchronizer: in their layouts the router's own
+  checker, run again on the final database, reports 1, 2 and 2 markers that `make pnr`'s
+  sign-off check prints but does not judge (its criterion is the router's report, 0
+  violations); they were not inspected.
 - frame synchronizer: `wp_derandomizer`'s restart arm is the one line of the block's RTL that
   coverage does not reach: the block ties that input low.
 - frame synchronizer: the hand-made fault (delivery flag never dropped in SEARCH) is proved by
