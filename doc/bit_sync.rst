@@ -224,11 +224,22 @@ half-bit flip of `Bi-phase half-bit ambiguity`_.
   the same side, even with two corrections in flight (transitions at least
   two clocks apart after the filter, each correction applied two clocks after
   its transition). ``inc + f`` is always positive (``|f| <= inc/64``).
-* A flip waits one clock at each edge where the step alone would wrap or would
-  first reach 2^31 in the cell (there it would also carry ``phase`` past 2^32
-  and end the cell with no mid event). Applied from the first half, the flip
-  makes its own edge the mid event; from the second half, a wrap. So no edge
-  is both a wrap and a mid event, and every cell has one of each.
+* *Flip rule.* A flip is applied at the second edge after a wrap or a mid
+  event (``V+2`` for the event at ``V``), when ``V+1`` was no event and
+  ``V+2`` is no edge where the step alone would wrap or would first reach
+  2^31 in the cell (there it would also carry ``phase`` past 2^32 and end the
+  cell with no mid event); a flip not applied there waits for the next event.
+  Applied from the first half, the flip makes its own edge the mid event; from
+  the second half, a wrap. So no edge is both a wrap and a mid event, every
+  cell has one of each, and the event the flip makes comes two edges after the
+  event before it. The event after it is the one the cell would have had
+  without the flip, at least two edges later at the Bi-phase rates: with inc
+  <= 2^28 a half cell is at least 7.8 steps, the phase at ``V+2`` is at most
+  three steps and one proportional step into its half, and with kp >= 2 and
+  transitions at least 1/4 bit apart (the rated jitter) no more than one
+  further step of at most 1/16 bit can come by ``V+3``. Every ``out_clk``
+  phase next to a flip therefore lasts at least 2 clocks (`Outputs and
+  timing`_).
 
 Phase detector
 ==============
@@ -374,15 +385,25 @@ Bi-phase half-bit ambiguity
 The folded detector locks with its boundary on the true boundary or on the
 mid-cell. The half that always carries a transition tells them apart: mid-cell
 for Bi-phase-L, the boundary for Bi-phase-M and -S. Over each lock window
-``bs_lock`` counts the boundary and the mid transitions; when the class that
-should always carry one has fewer than the other, the NCO is half a bit off:
-``flip`` adds 2^31 to ``phase`` once (a forward jump: the cell it cuts gives
-one garbage bit) and that window cannot give lock. A window gives lock only
-when that class has *more* transitions than the other. Data that gives both
-classes equally (Bi-phase-L all ones or all zeros, Bi-phase-M all ones,
-Bi-phase-S all zeros: patterns that are ambiguous by nature) neither flips nor
-gives lock; once locked, such data keeps lock. In lock, fewer in the class
-that should always carry one is a loss of lock.
+``bs_lock`` counts the boundary and the mid transitions. The *lead* of a
+window is the count of the class that should always carry one less the count
+of the other; the *half-bit margin* is W/4 (4, 8, 16, 32 for W = 16 to 128).
+
+* *Half proven*: a lead of at least W/4. A window gives lock only with the
+  half proven (and the in-phase count).
+* *Half a bit off*: a lead of at most -W/4. In ACQUIRE, ``flip`` adds 2^31 to
+  ``phase`` once (a forward jump by the flip rule of `NCO and bit timing`_;
+  the cell it cuts gives one garbage bit) and that window cannot give lock; in
+  LOCKED it is a loss of lock.
+* In between, the half is unproven: no flip, no lock, and in lock no loss.
+
+Random data puts about 2W/3 of a window's transitions in the class that
+always carries one, a lead of about W/3. Data that gives both classes equally
+(Bi-phase-L all ones or all zeros, Bi-phase-M all ones, Bi-phase-S all zeros:
+patterns that are ambiguous by nature) gives a lead of 0, and a stray
+transition, or one classed at the quarter-bit border while the loop pulls in,
+moves the lead by at most 2: it takes W/8 of them in one window to reach the
+margin. Such data neither flips nor gives lock; once locked, it keeps lock.
 
 Decoding
 ========
@@ -422,13 +443,13 @@ Lock detection
             reset, restart, dropout (configuration sampled)
                  |     +-----+
                  v     v     | window end: in-phase < lock count,
-          +-------------+    | or half-bit flip (Bi-phase)
+          +-------------+    | or half unproven, or half-bit flip (Bi-phase)
           |  ACQUIRE    |----+
           | stat_lock 0 |<----------------------------------+
           +------+------+                                   |
                  | window end: in-phase >= lock count       | window end: in-phase <
-                 | (and, for Bi-phase, the half proven)     | unlock count, or half-bit
-                 v                                          | finding; or dropout:
+                 | (and, for Bi-phase, the half proven)     | unlock count, or half a
+                 v                                          | bit off; or dropout:
           +-------------+                                   | stat_lock_losses + 1,
           |   LOCKED    |-----------------------------------+ configuration sampled
           | stat_lock 1 |
@@ -438,11 +459,19 @@ Lock detection
   acquisition restart and from the previous window's end. Its *in-phase
   count* is the number of them in phase (`Phase detector`_). The window ends
   at its W-th transition and is judged in the clock after.
-* *Dropout*: ``cfg_dropout_bits`` wraps (0: 256) with no transition between
-  them. In LOCKED it is a loss of lock; in ACQUIRE it restarts acquisition
-  (the configuration is sampled, so a setting made while the line is idle
-  takes effect), no loss counted, and a window judged at the same edge gives
-  no lock.
+* *Dropout*: D = ``cfg_dropout_bits`` mid events (0: 256) with no transition
+  between them. In lock a mid event lies half a bit from every transition, so
+  a run of R bit times between two transitions holds exactly R mid events
+  when each of the two has a phase error e with -1/2 < e < 1/2 bit less one
+  clock: D bit times without a transition are a dropout, D - 1 never are. A
+  transition captured at ``E`` (`Line input`_) clears the count at ``E+5``; a
+  mid event ``M`` is counted at ``M+1``, and where ``E+5`` = ``M+1`` the
+  transition wins and that mid event is not counted. The dropout is found at
+  ``M+1`` of the D-th mid event. In LOCKED it is a loss of lock
+  (``stat_lock`` falls and ``stat_lock_losses`` counts at ``M+1``, acquisition
+  restarts at ``M+2``); in ACQUIRE it restarts acquisition at ``M+2`` (the
+  configuration is sampled, so a setting made while the line is idle takes
+  effect), no loss counted, and a window judged at ``M+1`` gives no lock.
 * An *acquisition restart* (``restart`` high, reset release, a loss, a dropout
   in ACQUIRE) clears the frequency term, the window counts and the dropout
   timer, restarts the derandomizer and samples the configuration. ``phase``
@@ -479,6 +508,11 @@ Bi-phase-M and -S the cell before it) is on the outputs from ``W+2``::
 * ``out_clk`` falls with each change of ``out_data`` and rises two edges after
   the mid event: the rising edge sits in the middle of each output bit, to the
   rounding of the NCO, and the data are stable for a half bit on each side.
+* A half-bit flip (Bi-phase, while acquiring) cuts one cell. Its event comes
+  two edges after the event before it and at least two before the next (the
+  flip rule of `NCO and bit timing`_), so the ``out_clk`` phase it ends or
+  starts lasts at least 2 clocks, and ``out_data`` is stable at least 2 clocks
+  before and after the rise next to it.
 * From the line: the cell of a bit that ends with a transition at the
   synchronizer's capture edge ``E`` (`Line input`_) wraps at about E+3 in lock,
   so ``out_strobe`` for it is high at about E+5 (plus the loop's phase error,
@@ -610,6 +644,32 @@ test                    what it does
                         at inc 32,767 (ki + L capped at 31; Verilator only): lock, every bit,
                         the frequency term within 0.25 % of a line 0.5 % slow, at most one unit
                         per step
+``bs_dropout_margin``   NRZ-L and RNRZ-L, inc 2^28 (16 clocks per bit), the line at +1 %, no
+                        jitter, dropout 65: after lock and 300 bits of random data, runs of
+                        exactly 64 bit times between two transitions, the opening transition
+                        1/16 to 1/8 bit early and the closing one on time, 72 runs per code:
+                        no loss, every bit; then runs of 65 bit times: each a loss of lock
+``bs_ambiguity_stray``  Bi-phase-L, -M and -S at 16, 32 and 64 clocks per bit, the line within
+                        +-0.5 %: ``restart`` high for one clock, one line change within the
+                        first bit time after it, 0.3 to 1.3 bit times later the code's
+                        ambiguous pattern at a random phase for 300 bits, then random data: no
+                        lock and no flip during the pattern, lock within 256 bit times of the
+                        random data, no wrong ``out_bit`` while ``stat_lock`` is 1
+``bs_flip_edges``       Bi-phase-L, -M and -S at the defaults, 48 to 300 clocks per bit, the
+                        line within +-1 %, acquisitions from random line phases until a
+                        flip request has fallen at each edge from two before to two after a
+                        wrap and a mid event (the request read at the top level's
+                        ``lk_flip``; wraps and mid events located by ``out_strobe`` and the
+                        ``out_clk`` rise): every ``out_clk`` phase at least 2 clocks,
+                        ``out_data`` stable at least 1 clock before and 2 after each rise, in
+                        every clock, locked or not
+``bs_rate_restart``     the bound checkers on (Verilator): the line idle at inc 2^25, then inc
+                        480,000,000 with ``restart`` high for the clock whose edge is one after
+                        a wrap (and at each edge from the wrap to three after it); inc 2^29 to
+                        14,124,597 at kp 7; Bi-phase-M at inc 99,992,007, kp 5, the line 0.8 %
+                        slow, a few cells after a restart: no assertion fires, lock at the new
+                        setting, every bit after it (Icarus: the same stimulus, without the
+                        checkers)
 ``bs_xinit``            Verilator, random initial state: lock and every bit after it
 ``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
 ======================  ==========================================================================
@@ -621,8 +681,25 @@ classes, the proportional step, the frequency term's update and clamp, lock
 only after a full window; ``bs_port_checker``: the strobe two edges after each
 wrap and one per ``out_clk`` rise, ``out_bit`` and ``out_data`` loaded only
 with it, ``out_clk`` low from each strobe to two edges after the mid event,
-the strobe interval, the lock state against the checker's own windows and
-dropout count, ``stat_lock_losses`` once per loss and saturating.
+the strobe interval (below), the lock state against the checker's own windows
+and dropout count, ``stat_lock_losses`` once per loss and saturating.
+
+The strobe interval is a cell's length L in clocks, checked for every cell
+whose steps all come from one sampled increment, that is every cell that
+starts at a wrap at least two edges after the last sampling edge (the step
+register takes a new increment into the NCO from the second edge after its
+sampling edge, and the wrap residual of a cell is one step). With s_min and
+s_max the least and most step (inc -+ (inc >> 6), the clamp), P the largest
+proportional step (2^31 >> kp for the NRZ codes, 2^30 >> kp for Bi-phase, plus
+one unit of the ``~e`` bias) and K the most corrections in one cell (two for
+the NRZ codes and three for Bi-phase, from transitions jittered by 1/8 bit,
+plus two from a two-sample glitch), one more at the wrap that starts the cell
+for the least::
+
+   floor((2^32 - (K+1) P) / s_max) - 1  <=  L  <=  floor((2^32 + K P) / s_min) + 1
+
+and for a Bi-phase cell with an unlocked clock (a flip may cut it) the least
+is floor((2^31 - (K+1) P) / s_max) - 1. A least below 1 is no bound.
 
 Cover points
 ------------

@@ -1,18 +1,18 @@
 // bs_lock.v: PCM bit synchronizer lock detector.
 // Counts in-phase transitions over a window of transitions, resolves the
 // Bi-phase half-bit ambiguity from the transition classes, times dropouts in
-// bit cells, keeps the lock state and the lock-loss counter, and issues each
-// acquisition restart, at which the configuration is sampled.
+// mid-cell events, keeps the lock state and the lock-loss counter, and issues
+// each acquisition restart, at which the configuration is sampled.
 
 module bs_lock (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        restart,
-    // Classed transitions and cell ends
+    // Classed transitions and mid-cell events
     input  wire        lf_tr_valid,
     input  wire        lf_tr_inphase,
     input  wire        lf_tr_mid,
-    input  wire        nc_wrap,
+    input  wire        nc_mid,
     // Sampled configuration
     input  wire [ 2:0] cf_code,
     input  wire        cf_biphase,
@@ -54,6 +54,7 @@ module bs_lock (
   wire                  lk_last_c;
   wire [  BS_WIN_W-1:0] lk_always_c;
   wire [  BS_WIN_W-1:0] lk_other_c;
+  wire [  BS_WIN_W-1:0] lk_margin_c;
   wire                  lk_misaligned_c;
   wire                  lk_aligned_c;
   wire                  lk_good_c;
@@ -75,19 +76,26 @@ module bs_lock (
   assign lk_last_c = lf_tr_valid & (lk_count_next_c == lk_window_c);
 
   // The half that always carries a transition: mid-cell for Bi-phase-L, the
-  // boundary for -M and -S. Fewer there than in the other half: half a bit off.
+  // boundary for -M and -S. Random data puts about twice as many transitions
+  // there as in the other half; data that gives both halves alike (Bi-phase-L
+  // all ones, say) puts as many in each. A half is proven, or found half a bit
+  // off, only by a lead of W/4 transitions, which a stray transition or one
+  // classed at the quarter-bit border (each moving the lead by 2) cannot make.
   assign lk_always_c = (cf_code == BS_CODE_BIPHL) ? lk_win_mid_q : lk_win_boundary_q;
   assign lk_other_c = (cf_code == BS_CODE_BIPHL) ? lk_win_boundary_q : lk_win_mid_q;
-  // Equal counts (Bi-phase-L all ones, say) leave the half unproven: no flip, and no
-  // lock until the data tells the halves apart.
-  assign lk_misaligned_c = cf_biphase & (lk_always_c < lk_other_c);
-  assign lk_aligned_c = ~cf_biphase | (lk_always_c > lk_other_c);
+  assign lk_margin_c = BS_HALF_MARGIN << cf_lock_window;
+  // Counts are at most W = 128 and the margin at most 32: no carry out of 8 bits.
+  assign lk_misaligned_c = cf_biphase & (lk_other_c >= lk_always_c + lk_margin_c);
+  assign lk_aligned_c = ~cf_biphase | (lk_always_c >= lk_other_c + lk_margin_c);
   assign lk_good_c = (lk_win_inphase_q >= cf_lock_count) & lk_aligned_c;
   assign lk_poor_c = (lk_win_inphase_q < cf_unlock_count) | lk_misaligned_c;
 
-  // Dropout: the given number of cell ends with no transition between them.
+  // Dropout: the given number of mid-cell events with no transition between
+  // them. In lock a mid event lies half a bit from every transition, so a run of
+  // R bit times holds R of them whatever the phase error at its two ends, where
+  // cell ends, near the transitions, give R or R + 1.
   assign lk_quiet_next_c = lk_quiet_q + 9'd1;
-  assign lk_dropout_c = nc_wrap & ~lf_tr_valid & (lk_quiet_next_c >= cf_dropout_bits);
+  assign lk_dropout_c = nc_mid & ~lf_tr_valid & (lk_quiet_next_c >= cf_dropout_bits);
 
   assign lk_judge_c = lk_win_done_q & ~lk_restart_c;
   assign lk_loss_c          = (lk_state_q == BS_LOCKED) & ~lk_restart_c &
@@ -136,9 +144,11 @@ module bs_lock (
         lk_win_mid_q      <= lk_mid_next_c;
       end
 
+      // A transition in a mid event's clock clears the count: that mid event is
+      // not counted.
       if (lk_restart_c | lf_tr_valid | lk_dropout_c) begin
         lk_quiet_q <= {BS_DROP_W{1'b0}};
-      end else if (nc_wrap) begin
+      end else if (nc_mid) begin
         lk_quiet_q <= lk_quiet_next_c;
       end
 

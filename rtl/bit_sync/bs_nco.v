@@ -25,6 +25,7 @@ module bs_nco (
   reg                   nc_flip_pend_q;
   reg                   nc_wrap_q;
   reg                   nc_mid_q;
+  reg                   nc_event_q;
 
   wire [BS_PHASE_W+1:0] nc_total_c;
   wire                  nc_carry_c;
@@ -41,11 +42,16 @@ module bs_nco (
       {{2{lf_pcorr[BS_PHASE_W-1]}}, lf_pcorr};
   assign nc_carry_c = (nc_total_c[BS_PHASE_W+1:BS_PHASE_W] == 2'b01);
 
-  // A flip waits out a wrap edge and the edge that crosses the middle, so no
-  // edge is both a wrap and a mid event and no cell loses its mid event. From
-  // the first half it makes the mid event, from the second a wrap.
+  // A flip is applied at the second edge after a wrap or mid event, so the
+  // event it makes (the mid event from the first half, a wrap from the second)
+  // comes two edges after the one before it and, a half cell being at least
+  // eight steps at the Bi-phase rates, at least two before the next: every
+  // out_clk phase lasts two clocks. It waits out an edge that would wrap or
+  // first cross the middle by itself, so no edge is both a wrap and a mid event
+  // and no cell loses its mid event; it then waits for the next event.
   assign nc_flip_req_c = lk_flip | nc_flip_pend_q;
-  assign nc_flip_c = nc_flip_req_c & ~nc_carry_c & (nc_mid_done_q | ~nc_total_c[BS_PHASE_W-1]);
+  assign nc_flip_c = nc_flip_req_c & nc_event_q & ~nc_wrap_q & ~nc_mid_q & ~nc_carry_c &
+      (nc_mid_done_q | ~nc_total_c[BS_PHASE_W-1]);
   assign nc_phase_d = {nc_total_c[BS_PHASE_W-1] ^ nc_flip_c, nc_total_c[BS_PHASE_W-2:0]};
   assign nc_wrap_c = nc_carry_c | (nc_flip_c & nc_total_c[BS_PHASE_W-1]);
   // Once per cell: a step that takes the phase back below the middle after its
@@ -60,6 +66,7 @@ module bs_nco (
       nc_flip_pend_q <= 1'b0;
       nc_wrap_q      <= 1'b0;
       nc_mid_q       <= 1'b0;
+      nc_event_q     <= 1'b0;
     end else begin
       nc_phase_q     <= nc_phase_d;
       nc_step_q      <= cf_inc + lf_freq;
@@ -69,8 +76,10 @@ module bs_nco (
       end else if (nc_mid_c) begin
         nc_mid_done_q <= 1'b1;
       end
-      nc_wrap_q <= nc_wrap_c;
-      nc_mid_q  <= nc_mid_c;
+      nc_wrap_q  <= nc_wrap_c;
+      nc_mid_q   <= nc_mid_c;
+      // The edge before this one was a wrap or mid event.
+      nc_event_q <= nc_wrap_q | nc_mid_q;
     end
   end
 

@@ -172,7 +172,7 @@ module pcm_bit_sync (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
-      .nc_wrap         (nc_wrap),
+      .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
       .cf_lock_window  (cf_lock_window),
