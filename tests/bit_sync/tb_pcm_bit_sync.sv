@@ -1398,6 +1398,19 @@ module tb_pcm_bit_sync;
     end
   endtask
 
+  // A run of one bit time less than the dropout in lock, and ambiguous Bi-phase data after a stray
+  // transition.
+  task automatic run_bs_dropout_margin();
+    tb_fail("not_written");
+  endtask
+
+  task automatic run_bs_ambiguity_stray();
+    tb_fail("not_written");
+  endtask
+
+  // The half-bit flip next to each cell event, and restarts that change the rate next to a wrap.
+`include "bs_timing_tests.svh"
+
   // ---------------------------------------------------------------- main
   initial begin : main
     integer limit;
@@ -1475,6 +1488,10 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_low_clamp") limit = 400000;
     else if (tb_test == "bs_dropout_idle") limit = 600000;
     else if (tb_test == "bs_config_edges") limit = (LONG_RUN != 0) ? 60000000 : 400000;
+    else if (tb_test == "bs_dropout_margin") limit = 20000000;
+    else if (tb_test == "bs_ambiguity_stray") limit = 40000000;
+    else if (tb_test == "bs_flip_edges") limit = 40000000;
+    else if (tb_test == "bs_rate_restart") limit = 20000000;
     if (limit == 0) begin
       $display("ERROR: unknown test %s", tb_test);
       tb_fail("unknown_test");
@@ -1500,6 +1517,10 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_low_clamp") run_bs_low_clamp();
     else if (tb_test == "bs_dropout_idle") run_bs_dropout_idle();
     else if (tb_test == "bs_config_edges") run_bs_config_edges();
+    else if (tb_test == "bs_dropout_margin") run_bs_dropout_margin();
+    else if (tb_test == "bs_ambiguity_stray") run_bs_ambiguity_stray();
+    else if (tb_test == "bs_flip_edges") run_bs_flip_edges();
+    else if (tb_test == "bs_rate_restart") run_bs_rate_restart();
     if (!tb_finished) begin
       $display("INFO: %0d cases, %0d output bits checked, worst lock %0.1f bit times", tb_cases,
                tb_total_checked, tb_worst_lock);

@@ -16,7 +16,8 @@ FILES_tb_pcm_bit_sync := $(BS_T)/bs_line_gen.sv $(BS_T)/bs_scoreboard.sv $(BS_T)
 # run in the Verilator builds only; the Icarus runs are shorter and print what they left out.
 TESTS_tb_pcm_bit_sync  := bs_codes bs_rates bs_offset bs_acquire bs_jitter bs_glitch bs_long_run \
     bs_dropout bs_ambiguity bs_outclk bs_restart bs_reset bs_config bs_counters bs_lock_edges \
-    bs_freq_clamp bs_low_clamp bs_dropout_idle bs_config_edges
+    bs_freq_clamp bs_low_clamp bs_dropout_idle bs_config_edges bs_dropout_margin \
+    bs_ambiguity_stray bs_flip_edges bs_rate_restart
 CHECKERS_tb_pcm_bit_sync := $(BS_T)/bs_port_checker.sv $(BS_T)/bs_loop_checker.sv $(BS_T)/bs_bind.sv
 CHECKERS_tb_bs_gls_reset := $(CHECKERS_tb_pcm_bit_sync)
 FILES_tb_bs_gls_reset    := $(BS_T)/tb_bs_gls_reset.sv
