@@ -1,8 +1,9 @@
 # bs_formal_lock.sby: bs_lock from reset, every input free, the sampled configuration held
-# between sampling edges; read_slang, as the harness reads the lock detector's counters by
+# between sampling edges; read_slang, as the harness reads the lock detector's registers by
 # hierarchical name. Run from the repository root (make formal). Task prove proves every
-# assertion (abc pdr); task cover reaches every cover point (smtbmc with bitwuzla: the deepest,
-# a loss by a poor window, needs 36 steps, about 200 s of CPU with yices, 50 s with bitwuzla).
+# assertion by k-induction (smtbmc yices: the harness's lemmas make it inductive at depth 3;
+# abc pdr took minutes, which vary with machine load); task cover reaches every cover point
+# (smtbmc bitwuzla; the deepest, a loss by a poor window, needs 36 steps).
 [tasks]
 prove
 cover
@@ -11,11 +12,12 @@ cover
 # An undecided task times out and fails make formal.
 timeout 480
 prove: mode prove
+prove: depth 4
 cover: mode cover
 cover: depth 40
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]

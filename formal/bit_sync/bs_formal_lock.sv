@@ -1,8 +1,8 @@
 // bs_formal_lock.sv: formal harness for bs_lock from reset, every input free: the classed
-// transitions, the cell ends and the sampled configuration, which changes only after a sampling
-// edge (bs_formal_config proves that). The harness keeps its own windows and dropout count from
-// the specification ("Lock detection", "Bi-phase half-bit ambiguity", "Reset and restart") and
-// checks the lock state, the sampling edges, the flip and the loss counter at every edge.
+// transitions, the mid-cell events and the sampled configuration, which changes only after a
+// sampling edge (bs_formal_config proves that). The harness keeps its own windows, half-bit lead
+// and dropout count from the specification ("Lock detection", "Bi-phase half-bit ambiguity",
+// "Reset and restart") and checks the lock state, the sampling edges, the flip and the losses.
 module bs_formal_lock (
     input wire       clk,
     input wire       rst_n,
@@ -10,7 +10,7 @@ module bs_formal_lock (
     input wire       lf_tr_valid,
     input wire       lf_tr_inphase,
     input wire       lf_tr_mid,
-    input wire       nc_wrap,
+    input wire       nc_mid,
     input wire [2:0] cf_code,
     input wire       cf_biphase,
     input wire [1:0] cf_lock_window,
@@ -32,7 +32,7 @@ module bs_formal_lock (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
-      .nc_wrap         (nc_wrap),
+      .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
       .cf_lock_window  (cf_lock_window),
@@ -46,42 +46,47 @@ module bs_formal_lock (
   );
 
   // High from the second edge after reset: $past is defined from then on.
-  reg         fv_up_q;
+  reg                fv_up_q;
   // A loss, or a dropout while acquiring, found at the last edge: this edge restarts acquisition.
-  reg         fv_event_q;
+  reg                fv_event_q;
   // The open window: transitions, in-phase ones and the two Bi-phase classes.
-  reg  [ 7:0] fv_seen_q;
-  reg  [ 7:0] fv_inphase_q;
-  reg  [ 7:0] fv_boundary_q;
-  reg  [ 7:0] fv_mid_q;
+  reg         [ 7:0] fv_seen_q;
+  reg         [ 7:0] fv_inphase_q;
+  reg         [ 7:0] fv_boundary_q;
+  reg         [ 7:0] fv_mid_q;
   // The window that ended at the last edge, judged at this one.
-  reg         fv_ended_q;
-  reg  [ 7:0] fv_win_inphase_q;
-  reg  [ 7:0] fv_win_boundary_q;
-  reg  [ 7:0] fv_win_mid_q;
-  // Cell ends since the last transition, restart or dropout.
-  reg  [ 8:0] fv_quiet_q;
+  reg                fv_ended_q;
+  reg         [ 7:0] fv_win_inphase_q;
+  reg         [ 7:0] fv_win_boundary_q;
+  reg         [ 7:0] fv_win_mid_q;
+  // Mid events counted since the last transition, restart or dropout.
+  reg         [ 8:0] fv_quiet_q;
   // What this edge must show, worked out at the last one.
-  reg         fv_state_q;
-  reg         fv_loss_q;
-  reg         fv_flip_q;
+  reg                fv_state_q;
+  reg                fv_loss_q;
+  reg                fv_flip_q;
   // The port values of the last clock.
-  reg         fv_lock_prev_q;
-  reg         fv_restart_prev_q;
-  reg  [15:0] fv_losses_prev_q;
+  reg                fv_lock_prev_q;
+  reg                fv_restart_prev_q;
+  reg         [15:0] fv_losses_prev_q;
 
-  wire        fv_restart;
-  wire [ 7:0] fv_window;
-  wire        fv_last;
-  wire        fv_judge;
-  wire [ 7:0] fv_always;
-  wire [ 7:0] fv_other;
-  wire        fv_good;
-  wire        fv_poor;
-  wire        fv_misaligned;
-  wire        fv_dropout;
-  wire        fv_loss;
-  wire        fv_state_next;
+  wire               fv_restart;
+  wire        [ 7:0] fv_window;
+  wire               fv_last;
+  wire               fv_judge;
+  wire        [ 7:0] fv_always;
+  wire        [ 7:0] fv_other;
+  wire signed [ 9:0] fv_lead;
+  wire signed [ 9:0] fv_margin;
+  wire               fv_proven;
+  wire               fv_misaligned;
+  wire               fv_unproven;
+  wire               fv_good;
+  wire               fv_poor;
+  wire               fv_mid_counted;
+  wire               fv_dropout;
+  wire               fv_loss;
+  wire               fv_state_next;
 
   // The sampling edges: restart high, the first edge after the release, and the edge after a loss
   // or a dropout while acquiring ("Lock detection": the edge after the one that finds it).
@@ -91,13 +96,24 @@ module bs_formal_lock (
   assign fv_last = !fv_restart && lf_tr_valid && (fv_seen_q + 8'd1 == fv_window);
   assign fv_judge = fv_ended_q && !fv_restart;
   // The class that always carries a transition: mid-cell for Bi-phase-L, the boundary for -M, -S.
+  // The lead is its count less the other's; the half-bit margin is W/4. A lead of at least the
+  // margin proves the half, one of at most minus the margin finds the NCO half a bit off, and
+  // one in between leaves the half unproven (no flip, no lock, no loss).
   assign fv_always = (cf_code == BS_CODE_BIPHL) ? fv_win_mid_q : fv_win_boundary_q;
   assign fv_other = (cf_code == BS_CODE_BIPHL) ? fv_win_boundary_q : fv_win_mid_q;
-  assign fv_good = fv_win_inphase_q >= cf_lock_count && (!cf_biphase || fv_always > fv_other);
-  assign fv_misaligned = cf_biphase && fv_always < fv_other;
+  assign fv_lead = $signed({2'b00, fv_always}) - $signed({2'b00, fv_other});
+  assign fv_margin = $signed({2'b00, fv_window / 8'd4});
+  assign fv_proven = fv_lead >= fv_margin;
+  assign fv_misaligned = cf_biphase && fv_lead <= -fv_margin;
+  assign fv_unproven = cf_biphase && !fv_proven && !fv_misaligned;
+  assign fv_good = fv_win_inphase_q >= cf_lock_count && (!cf_biphase || fv_proven);
   assign fv_poor = fv_win_inphase_q < cf_unlock_count || fv_misaligned;
-  assign fv_dropout = !fv_restart && nc_wrap && !lf_tr_valid &&
-      fv_quiet_q + 9'd1 >= cf_dropout_bits;
+  // Dropout: D mid events with no transition between them. A mid event is counted at the edge
+  // that ends its clock (M + 1), a transition clears the count at the edge that ends its
+  // lf_tr_valid clock (E + 5 for the capture edge E); in one clock the transition wins and the
+  // mid event is not counted. The dropout is found at the D-th counted mid event.
+  assign fv_mid_counted = nc_mid && !lf_tr_valid;
+  assign fv_dropout = !fv_restart && fv_mid_counted && fv_quiet_q + 9'd1 == cf_dropout_bits;
   assign fv_loss = !fv_restart && stat_lock == BS_LOCKED && ((fv_judge && fv_poor) || fv_dropout);
   assign fv_state_next = (fv_restart || fv_loss) ? BS_ACQUIRE :
       (stat_lock == BS_ACQUIRE && fv_judge && fv_good && !fv_dropout) ? BS_LOCKED : stat_lock;
@@ -108,7 +124,7 @@ module bs_formal_lock (
   always @* if (fv_first) assume (!rst_n);
 
   // The sampled configuration as bs_config gives it: code 7 read as 0, the Bi-phase flag from the
-  // code, a dropout of 1 to 256 cells, changed only by the edge of a sampling edge's clock.
+  // code, a dropout of 1 to 256 mid events, changed only by the edge of a sampling edge's clock.
   always @(*) begin
     assume (cf_code != BS_CODE_RESERVED);
     assume (cf_biphase == (cf_code == BS_CODE_BIPHL || cf_code == BS_CODE_BIPHM ||
@@ -171,7 +187,7 @@ module bs_formal_lock (
         fv_win_mid_q      <= fv_mid_q + {7'd0, lf_tr_mid};
       end
       if (fv_restart || lf_tr_valid || fv_dropout) fv_quiet_q <= 9'd0;
-      else if (nc_wrap) fv_quiet_q <= fv_quiet_q + 9'd1;
+      else if (fv_mid_counted) fv_quiet_q <= fv_quiet_q + 9'd1;
     end
   end
 
@@ -198,8 +214,9 @@ module bs_formal_lock (
       a_losses_saturate :
       assert (fv_losses_prev_q != BS_COUNT_MAX || stat_lock_losses == BS_COUNT_MAX);
     end
-    // The window and dropout counts of the specification, held by the design's own counters (named
-    // by hierarchy): they make the state checks above inductive for the prover.
+    // Lemmas: the window and dropout counts and the restart sources of the specification, held by
+    // the design's own registers (named by hierarchy), and the counts' bounds: they make the
+    // state checks above inductive for k-induction.
     if (rst_n) begin
       a_window_seen : assert (u_lock.lk_count_q == fv_seen_q);
       a_window_inphase : assert (u_lock.lk_inphase_q == fv_inphase_q);
@@ -211,7 +228,17 @@ module bs_formal_lock (
                               u_lock.lk_win_boundary_q == fv_win_boundary_q &&
                               u_lock.lk_win_mid_q == fv_win_mid_q));
       a_window_short : assert (fv_seen_q < fv_window);
+      // Every transition is boundary or mid: a window's two classes add up to its count.
+      a_window_classes :
+      assert ({1'b0, fv_boundary_q} + {1'b0, fv_mid_q} == {1'b0, fv_seen_q} &&
+              fv_inphase_q <= fv_seen_q);
+      a_window_judged_classes :
+      assert (!fv_ended_q || ({1'b0, fv_win_boundary_q} + {1'b0, fv_win_mid_q} ==
+                              {1'b0, fv_window} && fv_win_inphase_q <= fv_window));
       a_quiet : assert (u_lock.lk_quiet_q == fv_quiet_q);
+      a_quiet_short : assert (fv_quiet_q < cf_dropout_bits);
+      a_first_edge : assert (u_lock.lk_first_q == !fv_up_q);
+      a_restart_due : assert (u_lock.lk_event_q == fv_event_q);
     end
     if (!rst_n) begin
       a_reset_state : assert (stat_lock == BS_ACQUIRE && stat_lock_losses == 16'd0 && !lk_flip);
@@ -234,6 +261,34 @@ module bs_formal_lock (
       c_dropout_over_lock :
       cover ($past(fv_dropout && fv_judge && fv_good) && $past(stat_lock) == BS_ACQUIRE);
       c_restart_in_lock : cover ($past(restart) && $past(stat_lock) == BS_LOCKED);
+      // The half-bit margin: a window with enough in phase and a lead just short of W/4 gives no
+      // lock, one with a lead just short of -W/4 no flip; a lead of exactly W/4 gives lock. A
+      // window's lead is even (its two classes add up to W), so just short is 2 short.
+      c_half_unproven :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && fv_unproven && !fv_dropout &&
+                   fv_win_inphase_q >= cf_lock_count && fv_lead == fv_margin - 10'sd2
+      ) && stat_lock == BS_ACQUIRE);
+      c_half_unproven_no_flip :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && fv_unproven && fv_lead == 10'sd2 - fv_margin
+      ) && !lk_flip);
+      c_half_at_margin :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_lead == fv_margin
+      ) && stat_lock == BS_LOCKED);
+      // A dropout in lock at the D-th mid event, D of 2 or more.
+      c_dropout_at_dth :
+      cover ($past(
+          fv_dropout && stat_lock == BS_LOCKED && cf_dropout_bits >= 9'd2
+      ) && stat_lock == BS_ACQUIRE);
+      // A transition in the clock of the mid event that would have been the D-th: the count is
+      // cleared, lock kept.
+      c_transition_wins :
+      cover ($past(
+          lf_tr_valid && nc_mid && !fv_restart && stat_lock == BS_LOCKED &&
+                   fv_quiet_q != 9'd0 && fv_quiet_q + 9'd1 == cf_dropout_bits
+      ) && stat_lock == BS_LOCKED && fv_quiet_q == 9'd0);
     end
   end
 

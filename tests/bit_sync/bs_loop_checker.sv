@@ -1,8 +1,8 @@
 // bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, written from the specification: the
-// filtered level and its transitions, the sampled configuration, the phase equation with one mid
-// event and one wrap per cell, the detector's classes, the proportional step, the frequency term's
-// update and clamp, lock only after a full window; the formal harnesses' properties of these units
-// (formal/bit_sync/) as concurrent SVA. Verilator builds only.
+// filtered level and its transitions, the sampled configuration, the phase equation with the flip
+// rule and one mid event and one wrap per cell, the detector's classes, the proportional step,
+// the frequency term's update and clamp, lock only after a full window; the formal harnesses'
+// properties of these units (formal/bit_sync/) as concurrent SVA. Verilator builds only.
 
 // verilator coverage_off
 module bs_loop_checker (
@@ -222,59 +222,115 @@ module bs_loop_checker (
                    {1'b0, cf_ki_shift} == ck_ki_sum);
 
   // ---------------------------------------------------------------- NCO
-  // The phase of the specification, the step inc + f (it reaches the phase one clock after f), a
-  // flip waiting for an edge that is neither a wrap nor the cell's mid event, and whether the
-  // cell has had its mid event.
-  logic [31:0] ck_phase;
-  logic [31:0] ck_step;
-  logic        ck_flip_wait;
-  logic        ck_mid_done;
-  logic        ck_wrap_next;
-  logic        ck_mid_next;
-  logic [33:0] ck_sum;
-  logic        ck_carry;
-  logic        ck_flip;
-  logic [32:0] ck_sum_flip;
-  logic        ck_wrap_now;
-  logic        ck_mid_now;
+  // phase(k+1) = (phase(k) + inc + f(k) + p(k) + flip(k) x 2^31) mod 2^32, inc + f reaching the
+  // phase one clock after f. A wrap is an edge at which the sum carries out of 32 bits; a mid
+  // event is the first edge of a cell at which the phase holds bit 31 set. A flip request waits
+  // for the second edge after a wrap or mid event, taken only when the edge between was none and
+  // the step alone would neither wrap there nor first reach 2^31 in the cell. Sums are taken 35
+  // bits wide and signed (the proportional step is signed), so none overflows.
+  localparam logic signed [34:0] TURN = 35'sh1_0000_0000;
+  localparam logic signed [34:0] HALF = 35'sh0_8000_0000;
+  localparam logic [31:0] HALF_TURN = 32'h8000_0000;
+
+  logic        [31:0] ck_phase;
+  logic        [31:0] ck_step;
+  logic               ck_pending;  // a flip requested, not yet applied
+  logic               ck_half_seen;  // the cell has had its mid event
+  logic        [ 1:0] ck_since;  // edges since the last event: 0 if the last edge was one, to 3
+  logic               ck_wrap_next;
+  logic               ck_mid_next;
+  logic signed [34:0] ck_phase_wide;
+  logic signed [34:0] ck_step_wide;
+  logic signed [34:0] ck_pcorr_wide;
+  logic signed [34:0] ck_plain_sum;
+  logic        [31:0] ck_plain_phase;
+  logic               ck_plain_wraps;
+  logic               ck_plain_mid;
+  logic               ck_request;
+  logic               ck_flip;
+  logic signed [34:0] ck_sum;
+  logic        [31:0] ck_phase_next;
+  logic               ck_wrap_now;
+  logic               ck_mid_now;
+  // What the outputs show: the last two edges' events ([0] the last), the phase the last edge
+  // would have given without a flip, and the model's flip at the last edge. A phase half a turn
+  // off the unflipped one is a flip the checker sees.
+  logic        [ 1:0] ck_out_events;
+  logic        [31:0] ck_out_plain;
+  logic               ck_rule;
+  logic               ck_flipped;
 
   always_comb begin
-    ck_sum      = {2'b00, ck_phase} + {2'b00, ck_step} + {{2{lf_pcorr[31]}}, lf_pcorr};
-    // A wrap: the sum carries out of 32 bits. A flip is applied at an edge that is neither a
-    // wrap nor the cell's mid event (the sum's first edge at or above 2^31 in the cell).
-    ck_carry    = ck_sum[33:32] == 2'b01;
-    ck_flip     = (lk_flip || ck_flip_wait) && !ck_carry && !(ck_sum[31] && !ck_mid_done);
-    ck_sum_flip = {1'b0, ck_sum[31:0]} + {1'b0, ck_flip, 31'd0};
-    ck_wrap_now = ck_carry || ck_sum_flip[32];
-    // A mid event: the first edge of a cell at which the phase holds bit 31 set.
-    ck_mid_now  = ck_sum_flip[31] && !ck_mid_done && !ck_wrap_now;
+    // The unflipped sum and the events it alone would make.
+    ck_phase_wide  = {3'b000, ck_phase};
+    ck_step_wide   = {3'b000, ck_step};
+    ck_pcorr_wide  = {{3{lf_pcorr[31]}}, lf_pcorr};
+    ck_plain_sum   = ck_phase_wide + ck_step_wide + ck_pcorr_wide;
+    ck_plain_phase = ck_plain_sum[31:0];
+    ck_plain_wraps = ck_plain_sum >= TURN;
+    ck_plain_mid   = !ck_plain_wraps && !ck_half_seen && ck_plain_phase >= HALF_TURN;
+    // The flip rule: this edge is V + 2 when the last edge (V + 1) was no event and the one
+    // before it (V) was one.
+    ck_request     = lk_flip || ck_pending;
+    ck_flip        = ck_request && ck_since == 2'd1 && !ck_plain_wraps && !ck_plain_mid;
+    // The sum with the flip and the events of this edge.
+    ck_sum         = ck_plain_sum + (ck_flip ? HALF : 35'sd0);
+    ck_phase_next  = ck_sum[31:0];
+    ck_wrap_now    = ck_sum >= TURN;
+    ck_mid_now     = !ck_wrap_now && !ck_half_seen && ck_phase_next >= HALF_TURN;
+    ck_flipped     = ck_up && nc_phase != ck_out_plain;
   end
 
   always_ff @(posedge clk or negedge rs_rst_n) begin
     if (!rs_rst_n) begin
-      ck_phase     <= 32'd0;
-      ck_step      <= INC_MIN;
-      ck_flip_wait <= 1'b0;
-      ck_mid_done  <= 1'b0;
-      ck_wrap_next <= 1'b0;
-      ck_mid_next  <= 1'b0;
+      ck_phase      <= 32'd0;
+      ck_step       <= INC_MIN;
+      ck_pending    <= 1'b0;
+      ck_half_seen  <= 1'b0;
+      ck_since      <= 2'd3;
+      ck_wrap_next  <= 1'b0;
+      ck_mid_next   <= 1'b0;
+      ck_out_events <= 2'd0;
+      ck_out_plain  <= 32'd0;
+      ck_rule       <= 1'b0;
     end else begin
-      ck_phase     <= ck_sum_flip[31:0];
-      ck_step      <= cf_inc + lf_freq;
-      ck_flip_wait <= (lk_flip || ck_flip_wait) && !ck_flip;
+      ck_phase <= ck_phase_next;
+      ck_step <= cf_inc + lf_freq;
+      ck_pending <= ck_request && !ck_flip;
+      ck_half_seen <= !ck_wrap_now && (ck_half_seen || ck_mid_now);
+      ck_since <= (ck_wrap_now || ck_mid_now) ? 2'd0 : (ck_since == 2'd3) ? 2'd3 : ck_since + 2'd1;
       ck_wrap_next <= ck_wrap_now;
-      ck_mid_next  <= ck_mid_now;
-      if (ck_wrap_now) ck_mid_done <= 1'b0;
-      else if (ck_mid_now) ck_mid_done <= 1'b1;
+      ck_mid_next <= ck_mid_now;
+      ck_out_events <= {ck_out_events[0], nc_wrap || nc_mid};
+      ck_out_plain <= nc_phase + ck_step + lf_pcorr;
+      ck_rule <= ck_flip;
     end
   end
 
+  // The phase equation with its flip rule, and the wrap and mid events of each edge.
   a_phase :
   assert property (@(posedge clk) disable iff (!rs_rst_n) nc_phase == ck_phase);
   a_wrap_event :
   assert property (@(posedge clk) disable iff (!rs_rst_n) nc_wrap == ck_wrap_next);
   a_mid_event :
   assert property (@(posedge clk) disable iff (!rs_rst_n) nc_mid == ck_mid_next);
+  // Each edge moves the phase by its step, or by its step and half a turn (a flip), and a flip
+  // comes exactly where the rule puts it.
+  a_step_or_flip :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |->
+                   nc_phase == ck_out_plain || nc_phase == (ck_out_plain ^ HALF_TURN));
+  a_flip_rule :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |-> ck_flipped == ck_rule);
+  // A flip only at V + 2: an event two edges before, none at the edge before.
+  a_flip_second_edge :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped |-> ck_out_events == 2'b10);
+  // From the first half the flip makes the mid event, from the second half (the phase at or
+  // above 2^31 after the mid event) a wrap: either comes two edges after the event before it.
+  a_flip_first_half :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped && ck_mids == 0 |-> nc_mid);
+  a_flip_second_half :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped && ck_mids != 0 &&
+                   ck_out_plain[31] |-> nc_wrap);
 
   // ---------------------------------------------------------------- phase detector, loop filter
   // e read in the li_edge clock, both shifts in the next, the phase step and the frequency update
