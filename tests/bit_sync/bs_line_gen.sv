@@ -1,7 +1,8 @@
 // bs_line_gen.sv: line generator of the bit synchronizer's tests, in its own time base (1 unit is
 // 1 ps, asynchronous to clk): real-valued bit period, rate offset and steps, uniform edge jitter,
-// one-clock glitches, runs without transitions, dropouts, all seven line codes. Every data bit it
-// codes is handed on (exp_count, exp_bit) as the expected output. Plain module: both simulators.
+// one-clock glitches, runs without transitions (also between two set transitions), dropouts, stray
+// transitions, all seven line codes. Every data bit is handed on (exp_count, exp_bit) as the
+// expected output and kept with its cell's start. Plain module: both simulators.
 // verilator coverage_off
 module bs_line_gen (
     output reg        line,
@@ -29,14 +30,26 @@ module bs_line_gen (
   integer gen_glitch_pct;  // percent of cells with one glitch
   integer gen_run_left;  // cells still to send as a run without transitions
   integer gen_run_level;  // NRZ-L and RNRZ-L run: line level 0 or 1 (cells to reach it
-                          // are not counted); -1 keeps the level the run starts at
+                          // are not counted); -1 keeps the level the run starts at; dense
+                          // Bi-phase-L run: the repeated bit, -1 the bit before the run
   reg gen_run_dense;  // Bi-phase run: the densest pattern instead of the sparsest
+  // Framed run (NRZ codes and RNRZ-L): nonzero asks for a run of this many cells between two
+  // transitions, taken at the next cell start: a transition, the cells after it at the level it
+  // starts, then a cell at the other level. The opening transition comes gen_frame_shift bits
+  // after its cell's start (negative: early; shift and jitter together within 1/4 bit), the
+  // closing one on time.
+  integer gen_frame_cells;
+  real gen_frame_shift;
   integer gen_hold_left;  // cell times still to hold the line still (dropout)
   real gen_hold_shift;  // after a dropout, the next cell starts this many bits later
   reg gen_on;  // 1: send cells; 0: the line holds its level
 
   // ---------------------------------------------------------------- record, read by the bench
   real gen_start_ps[0:RING-1];  // ideal start of each bit
+  reg gen_data[0:RING-1];  // each data bit
+  integer gen_frames;  // framed runs sent, counted as the closing cell is decided
+  real gen_frame_open_ps;  // time of the last framed run's opening transition
+  real gen_frame_close_ps;  // and of its closing one
   integer gen_glitches;
   integer gen_held;  // cell times held in dropouts
   integer gen_run_cells;
@@ -44,6 +57,8 @@ module bs_line_gen (
   reg [31:0] gen_rng;
   reg gen_level_prev;  // line level at the end of the previous cell
   real gen_next_ps;  // ideal start of the next cell
+  integer gen_frame_left;  // cells of the framed run in progress, the closing one included
+  reg gen_frame_level;
 
   function [31:0] gen_step(input [31:0] state);
     reg [31:0] value;
@@ -71,19 +86,25 @@ module bs_line_gen (
 
   // Seeds the data and the jitter, sets the line idle, resets the record.
   task automatic gen_reset(input integer seed, input reg [15:1] scrambler_start);
-    gen_rng        = gen_step(seed ^ 32'h2545_f491);
-    gen_scrambler  = scrambler_start;
-    gen_level_prev = 1'b0;
-    line           = 1'b0;
-    exp_count      = 32'd0;
-    exp_bit        = 1'b0;
-    gen_glitches   = 0;
-    gen_held       = 0;
-    gen_run_cells  = 0;
-    gen_run_left   = 0;
-    gen_run_level  = -1;
-    gen_hold_left  = 0;
-    gen_hold_shift = 0.0;
+    gen_rng            = gen_step(seed ^ 32'h2545_f491);
+    gen_scrambler      = scrambler_start;
+    gen_level_prev     = 1'b0;
+    line               = 1'b0;
+    exp_count          = 32'd0;
+    exp_bit            = 1'b0;
+    gen_glitches       = 0;
+    gen_held           = 0;
+    gen_run_cells      = 0;
+    gen_run_left       = 0;
+    gen_run_level      = -1;
+    gen_hold_left      = 0;
+    gen_hold_shift     = 0.0;
+    gen_frames         = 0;
+    gen_frame_left     = 0;
+    gen_frame_cells    = 0;
+    gen_frame_shift    = 0.0;
+    gen_frame_open_ps  = 0.0;
+    gen_frame_close_ps = 0.0;
   endtask
 
   // The data bit of a cell in a run without transitions: for the NRZ codes a cell at the
@@ -99,11 +120,28 @@ module bs_line_gen (
       CODE_RNRZL:
       gen_run_bit = ((gen_run_level < 0) ? gen_level_prev : gen_run_level[0]) ^
           gen_scrambler[14] ^ gen_scrambler[15];
-      CODE_BIPHL: gen_run_bit = gen_run_dense ? exp_bit : ~exp_bit;
+      CODE_BIPHL:
+      gen_run_bit = gen_run_dense ? ((gen_run_level < 0) ? exp_bit : gen_run_level[0]) : ~exp_bit;
       CODE_BIPHM: gen_run_bit = gen_run_dense;
       default: gen_run_bit = ~gen_run_dense;
     endcase
   endfunction
+
+  // The data bit that puts an NRZ code's or RNRZ-L's line at the given level in the next cell.
+  function gen_level_bit(input reg level);
+    case (gen_code)
+      CODE_NRZM:  gen_level_bit = level ^ gen_level_prev;
+      CODE_NRZS:  gen_level_bit = ~(level ^ gen_level_prev);
+      CODE_RNRZL: gen_level_bit = level ^ gen_scrambler[14] ^ gen_scrambler[15];
+      default:    gen_level_bit = level;
+    endcase
+  endfunction
+
+  // A stray transition: the idle line changes level once, outside any cell.
+  task automatic gen_toggle();
+    line           = ~line;
+    gen_level_prev = line;
+  endtask
 
   // A one-clock glitch: the line inverted for one clk period from the given time.
   task automatic gen_glitch(input real when_ps, input reg level);
@@ -128,7 +166,9 @@ module bs_line_gen (
     reg  glitch_late;
     reg  biphase;
     reg  run_counts;
+    real shift_ps;
     start_ps = gen_next_ps;
+    shift_ps = 0.0;
     biphase  = gen_code == CODE_BIPHL || gen_code == CODE_BIPHM || gen_code == CODE_BIPHS;
     if (gen_hold_left > 0) begin
       // Dropout: no edge, no bit.
@@ -138,7 +178,21 @@ module bs_line_gen (
       if (gen_hold_left == 0) gen_next_ps = gen_next_ps + gen_hold_shift * gen_bit_ps;
       wait_until(start_ps + gen_bit_ps / 2.0);
     end else begin
-      if (gen_run_left > 0) begin
+      if (gen_frame_left == 0 && gen_frame_cells > 0) begin
+        gen_frame_left    = gen_frame_cells + 1;
+        gen_frame_cells   = 0;
+        gen_frame_level   = ~gen_level_prev;
+        shift_ps          = gen_frame_shift * gen_bit_ps;
+        gen_frame_open_ps = start_ps + shift_ps;
+      end
+      if (gen_frame_left > 0) begin
+        data           = gen_level_bit((gen_frame_left > 1) ? gen_frame_level : ~gen_frame_level);
+        gen_frame_left = gen_frame_left - 1;
+        if (gen_frame_left == 0) begin
+          gen_frame_close_ps = start_ps;
+          gen_frames         = gen_frames + 1;
+        end
+      end else if (gen_run_left > 0) begin
         data = gen_run_bit(0);
         // A cell that first brings an NRZ-L or RNRZ-L run to its level is not one of the run.
         run_counts = !((gen_code == CODE_NRZL || gen_code == CODE_RNRZL) && gen_run_level >= 0 &&
@@ -185,6 +239,7 @@ module bs_line_gen (
         end
       endcase
       gen_start_ps[exp_count%RING] = start_ps;
+      gen_data[exp_count%RING]     = data;
       exp_bit                      = data;
       exp_count                    = exp_count + 32'd1;
       gen_next_ps                  = start_ps + gen_bit_ps;
@@ -196,7 +251,7 @@ module bs_line_gen (
         )) - CLK_PS / 2.0;
       else glitch_ps = start_ps + gen_bit_ps * (0.25 + 0.5 * gen_uniform(0)) - CLK_PS / 2.0;
       if (first_half != gen_level_prev) begin
-        wait_until(start_ps + gen_edge_jitter(0));
+        wait_until(start_ps + shift_ps + gen_edge_jitter(0));
         line = first_half;
       end
       if (glitch_due && !glitch_late) gen_glitch(glitch_ps, first_half);

@@ -1,8 +1,8 @@
-// tb_pcm_bit_sync.sv: self-checking top-level testbench of pcm_bit_sync. The line generator codes
-// its own random or set data in its own time base (1 unit = 1 ps, asynchronous to clk); the
-// scoreboard aligns the output bits to the generated data once per lock and checks every bit. Each
-// test measures its targets and prints PERF lines. Names no signal inside the design.
-// +test=<bs_ test>, +seed=<n>.
+// tb_pcm_bit_sync.sv: self-checking top-level testbench of pcm_bit_sync; +test=<bs_ test>,
+// +seed=<n>. The line generator codes its own random or set data in its own time base (1 unit =
+// 1 ps, asynchronous to clk); the scoreboard aligns the output bits to the generated data once per
+// lock and checks every bit; each test measures its targets (PERF lines). Names no signal inside
+// the design but the top level's lk_flip, which bs_ambiguity_stray's no-flip check reads.
 // verilator coverage_off
 module tb_pcm_bit_sync;
   // Real arithmetic on integer settings and delays that may come out zero are intended.
@@ -20,6 +20,8 @@ module tb_pcm_bit_sync;
   // the one-cell delay of Bi-phase-M and -S), and the largest lag of the output behind the line.
   localparam integer SETTLE_BITS = 16;
   localparam integer LAG_LIMIT = 5;
+  // Depth of the line generator's record of bit starts and data.
+  localparam integer GEN_RING = 65536;
   // Defaults of the specification's test plan.
   localparam [3:0] KP_DEFAULT = 4'd3;
   localparam [3:0] KI_DEFAULT = 4'd8;
@@ -115,6 +117,7 @@ module tb_pcm_bit_sync;
   real           tb_offset;
   real           tb_first_ps;  // ideal start of the first bit of the case's random data
   real           tb_lock_ps;  // time of the last lock rise, -1 before one
+  real           tb_fall_ps;  // time of the last lock fall
   real           tb_lock_bits;  // lock time of the case, in bit times
   integer        tb_lock_rises;
   integer        tb_lock_falls;
@@ -166,6 +169,21 @@ module tb_pcm_bit_sync;
   integer        fs_prev;
   integer        fs_max_step;
   integer        fs_updates;
+  // Timed bit monitor (bs_ambiguity_stray): every out_bit while stat_lock is 1, matched by its time
+  // alone to the generated bit it must be, so that a decode half a bit off counts as wrong bits.
+  reg            tm_on;
+  integer        tm_lag_bits;  // bit times from a cell's start to its strobe, less 5 clocks
+  integer        tm_checked;
+  integer        tm_wrong;  // wrong value, or no generated bit due at the strobe's time
+  integer        tm_off;  // of those: no generated bit due
+  integer        tm_skips;  // a bit repeated or left out between two checked strobes
+  integer        tm_last;  // generated bit of the last checked strobe, -1 after a lock fall
+  real           tm_worst;  // largest distance of a matched strobe from its due time, in clocks
+  // Lock and flip monitor (bs_ambiguity_stray): clocks with stat_lock 1 and half-bit flip
+  // requests (the top level's lk_flip) while watched.
+  reg            fl_on;
+  integer        fl_lock_clocks;
+  integer        fl_flips;
 
   function [31:0] tb_next(input [31:0] state);
     reg [31:0] value;
@@ -254,7 +272,10 @@ module tb_pcm_bit_sync;
       tb_lock_ps    = $realtime;
       tb_lock_rises = tb_lock_rises + 1;
     end
-    if (!stat_lock && tb_lock_prev) tb_lock_falls = tb_lock_falls + 1;
+    if (!stat_lock && tb_lock_prev) begin
+      tb_fall_ps    = $realtime;
+      tb_lock_falls = tb_lock_falls + 1;
+    end
     tb_lock_prev = stat_lock;
   end
 
@@ -346,6 +367,68 @@ module tb_pcm_bit_sync;
       if (step != 0) fs_updates = fs_updates + 1;
       if (value != 0 && step > fs_max_step) fs_max_step = step;
       fs_prev = value;
+    end
+  end
+
+  // Each strobe while locked, from the outputs before the edge (the strobe was set one edge
+  // earlier): the bit of a cell that starts at s is due at s plus tm_lag_bits bit times plus about
+  // 5 clocks, at most 2 clocks and the loop's phase error later ("Outputs and timing"). The
+  // strobe takes the generated bit due nearest its time; none within 1/4 bit (half the distance to
+  // a decode half a bit off) is a wrong bit.
+  always @(posedge clk) begin : timed_monitor
+    integer index;
+    integer best;
+    real    due_ps;
+    real    distance_ps;
+    real    best_ps;
+    if (!rst_n || !tm_on || !stat_lock) begin
+      tm_last = -1;
+    end else if (out_strobe) begin
+      due_ps  = $realtime - 6.0 * CLK_PS - $itor(tm_lag_bits) * tb_bit_ps;
+      best    = -1;
+      best_ps = 0.0;
+      for (index = exp_count - 1; index >= 0 && index >= exp_count - 8; index = index - 1) begin
+        distance_ps = due_ps - u_gen.gen_start_ps[index%GEN_RING];
+        if (distance_ps < 0.0) distance_ps = -distance_ps;
+        if (best < 0 || distance_ps < best_ps) begin
+          best    = index;
+          best_ps = distance_ps;
+        end
+      end
+      tm_checked = tm_checked + 1;
+      if (best < 0 || best_ps > tb_bit_ps / 4.0) begin
+        tm_off   = tm_off + 1;
+        tm_wrong = tm_wrong + 1;
+        if (tm_wrong <= 8)
+          $display(
+              "INFO: cycle %0d: strobe in lock with no bit due (nearest %0.2f bit away)",
+              tb_cycle,
+              best_ps / tb_bit_ps
+          );
+        tm_last = -1;
+      end else begin
+        if (best_ps / CLK_PS > tm_worst) tm_worst = best_ps / CLK_PS;
+        if (u_gen.gen_data[best%GEN_RING] != out_bit) begin
+          tm_wrong = tm_wrong + 1;
+          if (tm_wrong <= 8)
+            $display(
+                "INFO: cycle %0d: out_bit %b in lock, generated bit %0d was %b",
+                tb_cycle,
+                out_bit,
+                best,
+                u_gen.gen_data[best%GEN_RING]
+            );
+        end
+        if (tm_last >= 0 && best != tm_last + 1) tm_skips = tm_skips + 1;
+        tm_last = best;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : flip_monitor
+    if (rst_n && fl_on) begin
+      if (stat_lock) fl_lock_clocks = fl_lock_clocks + 1;
+      if (u_dut.lk_flip) fl_flips = fl_flips + 1;
     end
   end
 
@@ -1398,18 +1481,363 @@ module tb_pcm_bit_sync;
     end
   endtask
 
-  // A run of one bit time less than the dropout in lock, and ambiguous Bi-phase data after a stray
-  // transition.
-  task automatic run_bs_dropout_margin();
-    tb_fail("not_written");
+  // Runs between two transitions with dropout 65, NRZ-L and RNRZ-L at 16 clocks per bit, the line
+  // +1 % fast, no jitter ("Lock detection": a run of R bit times holds R mid events, so D - 1 bit
+  // times are never a dropout and D bit times always are). Runs of 64 bit times, the opening
+  // transition 1/16 to 1/8 bit early (its cell end then falls inside the run), the closing one on
+  // time: no loss, every bit. Then runs of 65, the opening transition on time or 1/16 to 1/8 bit
+  // late: each a loss, 64 to 65 bit times after the opening transition (the 65th mid event is half
+  // a bit before the closing one), and lock again within 256 bit times of the data after the run.
+  localparam integer MARGIN_DROPOUT = 65;
+  localparam integer MARGIN_SHORT_RUNS = 72;
+  localparam integer MARGIN_LONG_RUNS = 8;
+
+  // Asks for one framed run and waits until the generator has taken it (its opening transition
+  // time is then known).
+  task automatic framed_run_begin(input integer cells, input real shift_bits);
+    u_gen.gen_frame_shift = shift_bits;
+    u_gen.gen_frame_cells = cells;
+    while (u_gen.gen_frame_cells != 0 && !tb_finished) @(posedge clk);
   endtask
 
+  // Waits for the closing transition of the framed run in progress, and a number of clocks more.
+  task automatic framed_run_end(input integer frames_before, input integer clocks_after);
+    while (u_gen.gen_frames == frames_before && !tb_finished) @(posedge clk);
+    while ($realtime < u_gen.gen_frame_close_ps && !tb_finished) @(posedge clk);
+    repeat (clocks_after) @(posedge clk);
+  endtask
+
+  task automatic run_bs_dropout_margin();
+    integer pick;
+    integer code;
+    integer run;
+    integer losses_before;
+    integer falls_before;
+    integer frames_before;
+    integer lost_runs;
+    integer errors;
+    integer slips;
+    integer align_fails;
+    integer long_bad;
+    integer losses_start;
+    integer falls_start;
+    integer short_failed;
+    integer long_failed;
+    real    shift;
+    real    shift_min;
+    real    shift_max;
+    real    fall_bits;
+    real    fall_min;
+    real    fall_max;
+    real    lock_worst;
+    real    lock_total;
+    short_failed = 0;
+    long_failed  = 0;
+    for (pick = 0; pick < 2; pick = pick + 1) begin
+      code = (pick == 0) ? CODE_NRZL : CODE_RNRZL;
+      case_begin(code, 32'h1000_0000, code, 0.01, 0.0, 0);
+      u_sb.sb_stop();
+      cfg_dropout_bits = MARGIN_DROPOUT[7:0];
+      @(negedge clk);
+      restart = 1'b1;
+      @(negedge clk);
+      restart = 1'b0;
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      tb_first_ps = $realtime;
+      wait_lock(LOCK_LIMIT, "dropout 65");
+      run_bits(300);
+      check_clean("300 bits of random data before the runs");
+      perf_line("before_runs");
+      // Runs one bit time shorter than the dropout.
+      lost_runs     = 0;
+      errors        = 0;
+      slips         = 0;
+      align_fails   = 0;
+      shift_min     = 1.0;
+      shift_max     = -1.0;
+      losses_before = stat_lock_losses;
+      tb_lock_falls = 0;
+      for (run = 0; run < MARGIN_SHORT_RUNS && !tb_finished; run = run + 1) begin
+        falls_before = tb_lock_falls;
+        shift        = -(0.0625 + 0.0625 * tb_uniform(0));
+        if (shift < shift_min) shift_min = shift;
+        if (shift > shift_max) shift_max = shift;
+        frames_before = u_gen.gen_frames;
+        framed_run_begin(64, shift);
+        // A bit time after the closing transition: a loss by the run has come by then.
+        framed_run_end(frames_before, $rtoi(tb_bit_ps / CLK_PS));
+        if (tb_lock_falls != falls_before) begin
+          // Counted, then the scoreboard starts afresh at the next lock, so that the remaining
+          // runs are still measured (the frequency term restarts from 0 at a loss, so the
+          // output may come back a bit off its old alignment).
+          lost_runs = lost_runs + 1;
+          $display("INFO: %s: run %0d of 64 bit times (opening %0.3f bit early): lock lost",
+                   code_name(code), run, -shift);
+          errors      = errors + u_sb.sb_errors;
+          slips       = slips + u_sb.sb_slips;
+          align_fails = align_fails + u_sb.sb_align_fails;
+          u_sb.sb_clear();
+          u_sb.sb_arm(SETTLE_BITS);
+          tb_first_ps = u_gen.gen_frame_close_ps;
+          wait_lock(LOCK_LIMIT, "after a run of 64 bit times that lost lock");
+          run_bits(SETTLE_BITS + 32);
+        end
+        run_bits(100 + tb_below(41));
+      end
+      if (lost_runs == 0) begin
+        // One scoreboard alignment held through the whole series.
+        errors      = u_sb.sb_errors;
+        slips       = u_sb.sb_slips;
+        align_fails = u_sb.sb_align_fails;
+      end else begin
+        errors      = errors + u_sb.sb_errors;
+        slips       = slips + u_sb.sb_slips;
+        align_fails = align_fails + u_sb.sb_align_fails;
+      end
+      $display(
+          "PERF bs_dropout_margin code=%0d %s clocks_per_bit=%0.2f dropout=%0d runs_of_64=%0d opening_early=%0.3f..%0.3f_bit runs_that_lost_lock=%0d lock_falls=%0d losses=%0d checked=%0d errors=%0d slips=%0d align_fails=%0d",
+          code, code_name(code), tb_bit_ps / CLK_PS, MARGIN_DROPOUT, u_gen.gen_frames, -shift_max,
+          -shift_min, lost_runs, tb_lock_falls, stat_lock_losses - losses_before, u_sb.sb_checked,
+          errors, slips, align_fails);
+      // A loss is counted and the test goes on to the other code and the long runs, so that every
+      // figure is printed; the verdict comes at the end.
+      if (lost_runs != 0 || tb_lock_falls != 0 || stat_lock_losses != losses_before)
+        short_failed = short_failed + 1;
+      if (u_gen.gen_frames != MARGIN_SHORT_RUNS) tb_fail("run_not_sent");
+      if (errors != 0 || slips != 0 || align_fails != 0) tb_fail("bit_errors");
+      check_clean("runs of 64 bit times");
+      // Runs as long as the dropout.
+      long_bad     = 0;
+      losses_start = stat_lock_losses;
+      falls_start  = tb_lock_falls;
+      fall_min     = 1.0e9;
+      fall_max     = -1.0e9;
+      lock_worst   = 0.0;
+      lock_total   = 0.0;
+      for (run = 0; run < MARGIN_LONG_RUNS && !tb_finished; run = run + 1) begin
+        losses_before = stat_lock_losses;
+        falls_before  = tb_lock_falls;
+        shift         = (run % 2 == 0) ? 0.0 : 0.0625 + 0.0625 * tb_uniform(0);
+        frames_before = u_gen.gen_frames;
+        framed_run_begin(65, shift);
+        // The bits up to 63 bit times into the run, checked before the loss, then the scoreboard
+        // stopped (it counts a lock fall while checking as an error) until the next lock.
+        while ($realtime < u_gen.gen_frame_open_ps + 63.0 * tb_bit_ps && !tb_finished)
+        @(posedge clk);
+        if (u_sb.sb_errors != 0 || u_sb.sb_slips != 0 || u_sb.sb_lock_drops != 0) begin
+          $display("ERROR: %s: %0d bit errors, %0d slips, %0d lock drops before run %0d's loss",
+                   code_name(code), u_sb.sb_errors, u_sb.sb_slips, u_sb.sb_lock_drops, run);
+          tb_fail("bit_errors");
+        end
+        tb_total_checked = tb_total_checked + u_sb.sb_checked;
+        u_sb.sb_stop();
+        // A bit time after the closing transition: the loss has come, or will not.
+        framed_run_end(frames_before, $rtoi(tb_bit_ps / CLK_PS));
+        fall_bits = (tb_fall_ps - u_gen.gen_frame_open_ps) / tb_bit_ps;
+        if (tb_lock_falls != falls_before + 1 || stat_lock_losses != losses_before + 1 ||
+            stat_lock || fall_bits < 64.0 || fall_bits > 65.0) begin
+          long_bad = long_bad + 1;
+          $display(
+              "ERROR: %s: run %0d of 65 bit times (opening %0.3f bit late): %0d lock falls, %0d losses, lock %b, last fall %0.2f bit times after the opening transition (64 to 65)",
+              code_name(code), run, shift, tb_lock_falls - falls_before,
+              stat_lock_losses - losses_before, stat_lock, fall_bits);
+        end
+        if (fall_bits < fall_min) fall_min = fall_bits;
+        if (fall_bits > fall_max) fall_max = fall_bits;
+        u_sb.sb_clear();
+        u_sb.sb_arm(SETTLE_BITS);
+        tb_first_ps = u_gen.gen_frame_close_ps;
+        wait_lock(LOCK_LIMIT, "after a run of 65 bit times");
+        lock_total = lock_total + tb_lock_bits;
+        if (tb_lock_bits > lock_worst) lock_worst = tb_lock_bits;
+        run_bits(SETTLE_BITS + 32 + 60 + tb_below(41));
+        check_clean("after a run of 65 bit times");
+      end
+      $display(
+          "PERF bs_dropout_margin code=%0d %s runs_of_65=%0d losses=%0d lock_falls=%0d fall_after=%0.2f..%0.2f_bit_times (64 to 65) worst_lock_bits=%0.1f mean_lock_bits=%0.1f (limit %0d) runs_failed=%0d",
+          code, code_name(code), u_gen.gen_frames - MARGIN_SHORT_RUNS,
+          stat_lock_losses - losses_start, tb_lock_falls - falls_start, fall_min, fall_max,
+          lock_worst, lock_total / $itor(MARGIN_LONG_RUNS), LOCK_LIMIT, long_bad);
+      long_failed = long_failed + long_bad;
+    end
+    if (short_failed != 0) tb_fail("lock_lost_in_run_of_dropout_less_one");
+    if (long_failed != 0) tb_fail("run_of_dropout_not_lost");
+  endtask
+
+  // Bi-phase-L, -M and -S after a restart: one stray transition within the first bit time, then
+  // 0.3 to 1.3 bit times later the code's ambiguous pattern (-L all ones or all zeros, -M all
+  // ones, -S all zeros) at a random phase for 300 bits, then random data; 16, 32 and 64 clocks
+  // per bit in turn, the line within +-0.5 %. The stray moves the lead by one, far short of the
+  // half-bit margin ("Bi-phase half-bit ambiguity"): no lock and no flip from the restart to the
+  // end of the pattern (through 4 clocks after the first cell of random data starts, while the
+  // pattern's last transitions pass the block), lock within 256 bit times of the random data, no
+  // wrong out_bit while stat_lock is 1 (the timed bit monitor, from the restart on), and every bit
+  // checked by the scoreboard after lock. Failures are counted over every acquisition first.
+  localparam integer STRAY_PATTERN_BITS = 300;
+
   task automatic run_bs_ambiguity_stray();
-    tb_fail("not_written");
+    integer code;
+    integer round;
+    integer rounds;
+    integer rate;
+    integer acquisitions  [0:2];
+    integer pattern_locks [0:2];
+    integer pattern_flips [0:2];
+    integer late_locks    [0:2];
+    integer wrong_pattern [0:2];
+    integer wrong_data    [0:2];
+    integer scoreboard_bad[0:2];
+    real    lock_worst    [0:2];
+    real    lock_total    [0:2];
+    integer locks         [0:2];
+    real    worst_distance[0:2];
+    integer wrong_before;
+    integer cells_before;
+    integer failures;
+    integer skips_before;
+    integer checks_before;
+    real    gap_bits;
+    real    deadline_ps;
+    rounds   = (LONG_RUN != 0) ? 300 : 30;
+    failures = 0;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus runs 30 acquisitions per code (10 per rate), Verilator 300; the rest left out for time"
+      );
+    for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
+      // From reset; each acquisition then starts with a restart that samples its rate.
+      u_sb.sb_stop();
+      line_stop();
+      tm_on = 1'b0;
+      rst_n = 1'b0;
+      set_defaults();
+      cfg_line_code = code[2:0];
+      tb_inc        = inc_of_clocks(16.0);
+      cfg_nco_inc   = tb_inc;
+      tb_cases      = tb_cases + 1;
+      u_gen.gen_reset(tb_seed * 7919 + tb_cases, 15'h7fff);
+      line_set(code, 0.0, 0.0, 0);
+      u_sb.sb_clear();
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (4) @(negedge clk);
+      tm_lag_bits   = (code == CODE_BIPHL) ? 1 : 2;
+      skips_before  = tm_skips;
+      checks_before = tm_checked;
+      for (rate = 0; rate < 3; rate = rate + 1) begin
+        acquisitions[rate]   = 0;
+        pattern_locks[rate]  = 0;
+        pattern_flips[rate]  = 0;
+        late_locks[rate]     = 0;
+        wrong_pattern[rate]  = 0;
+        wrong_data[rate]     = 0;
+        scoreboard_bad[rate] = 0;
+        lock_worst[rate]     = 0.0;
+        lock_total[rate]     = 0.0;
+        locks[rate]          = 0;
+        worst_distance[rate] = 0.0;
+      end
+      for (round = 0; round < rounds && !tb_finished; round = round + 1) begin
+        rate = round % 3;
+        u_sb.sb_stop();
+        tm_on = 1'b0;
+        line_stop();
+        tb_inc      = inc_of_clocks($itor(16 << rate));
+        cfg_nco_inc = tb_inc;
+        line_set(code, (2.0 * tb_uniform(0) - 1.0) * 0.005, 0.0, 0);
+        repeat (tb_below(16)) @(negedge clk);
+        fl_lock_clocks = 0;
+        fl_flips       = 0;
+        @(negedge clk);
+        restart = 1'b1;
+        @(negedge clk);
+        // From the clock after the restart's edge on.
+        restart      = 1'b0;
+        fl_on        = 1'b1;
+        tm_on        = 1'b1;
+        tm_worst     = 0.0;
+        wrong_before = tm_wrong;
+        // The stray transition, within the first bit time after the restart's edge.
+        #(tb_uniform(0) * (tb_bit_ps - CLK_PS));
+        u_gen.gen_toggle();
+        gap_bits            = 0.3 + tb_uniform(0);
+        u_gen.gen_run_dense = 1'b1;
+        u_gen.gen_run_level = (code == CODE_BIPHL) ? tb_below(2) : -1;
+        cells_before        = u_gen.gen_run_cells;
+        u_gen.gen_run_left  = STRAY_PATTERN_BITS;
+        u_gen.gen_next_ps   = $realtime + gap_bits * tb_bit_ps;
+        u_gen.gen_on        = 1'b1;
+        while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
+        u_gen.gen_run_dense = 1'b0;
+        u_gen.gen_run_level = -1;
+        // The first cell of random data.
+        tb_first_ps         = u_gen.gen_next_ps;
+        while ($realtime < tb_first_ps + 4.0 * CLK_PS && !tb_finished) @(posedge clk);
+        fl_on = 1'b0;
+        if (u_gen.gen_run_cells - cells_before != STRAY_PATTERN_BITS) tb_fail("pattern_not_sent");
+        acquisitions[rate]  = acquisitions[rate] + 1;
+        wrong_pattern[rate] = wrong_pattern[rate] + tm_wrong - wrong_before;
+        if (fl_lock_clocks != 0) pattern_locks[rate] = pattern_locks[rate] + 1;
+        if (fl_flips != 0) pattern_flips[rate] = pattern_flips[rate] + 1;
+        if (fl_lock_clocks != 0 || fl_flips != 0) begin
+          $display("INFO: %s at %0d clocks per bit, acquisition %0d:", code_name(code), 16 << rate,
+                   round);
+          $display("INFO: %0d clocks of lock, %0d flips in the pattern (stray %0.2f bit before it)",
+                   fl_lock_clocks, fl_flips, gap_bits);
+        end
+        // Random data: lock, then the scoreboard's checks from its alignment at lock.
+        wrong_before = tm_wrong;
+        u_sb.sb_clear();
+        u_sb.sb_arm(SETTLE_BITS);
+        deadline_ps = tb_first_ps + $itor(LOCK_LIMIT + 1) * tb_bit_ps;
+        while (!stat_lock && $realtime < deadline_ps && !tb_finished) @(posedge clk);
+        tb_lock_bits = ($realtime - tb_first_ps) / tb_bit_ps;
+        if (!stat_lock || tb_lock_bits > $itor(LOCK_LIMIT)) begin
+          late_locks[rate] = late_locks[rate] + 1;
+          $display("INFO: %s at %0d clocks per bit, acquisition %0d: no lock within %0d bit times",
+                   code_name(code), 16 << rate, round, LOCK_LIMIT);
+        end else begin
+          locks[rate]      = locks[rate] + 1;
+          lock_total[rate] = lock_total[rate] + tb_lock_bits;
+          if (tb_lock_bits > lock_worst[rate]) lock_worst[rate] = tb_lock_bits;
+          if (tb_lock_bits > tb_worst_lock) tb_worst_lock = tb_lock_bits;
+          run_bits(SETTLE_BITS + 32 + 48);
+          @(posedge clk);
+          if (u_sb.sb_state != 4 || u_sb.sb_errors != 0 || u_sb.sb_slips != 0 ||
+              u_sb.sb_lock_drops != 0) begin
+            scoreboard_bad[rate] = scoreboard_bad[rate] + 1;
+            $display(
+                "INFO: %s at %0d clocks per bit, acquisition %0d: scoreboard state %0d, %0d errors, %0d slips, %0d lock drops in %0d bits",
+                code_name(code), 16 << rate, round, u_sb.sb_state, u_sb.sb_errors, u_sb.sb_slips,
+                u_sb.sb_lock_drops, u_sb.sb_checked);
+          end
+          tb_total_checked = tb_total_checked + u_sb.sb_checked;
+        end
+        wrong_data[rate] = wrong_data[rate] + tm_wrong - wrong_before;
+        if (tm_worst > worst_distance[rate]) worst_distance[rate] = tm_worst;
+      end
+      tm_on = 1'b0;
+      for (rate = 0; rate < 3; rate = rate + 1) begin
+        $display(
+            "PERF bs_ambiguity_stray code=%0d %s clocks_per_bit=%0d acquisitions=%0d locked_in_pattern=%0d flipped_in_pattern=%0d late_locks=%0d worst_lock_bits=%0.1f mean_lock_bits=%0.1f (limit %0d) wrong_in_lock_pattern=%0d wrong_in_lock_data=%0d scoreboard_failed=%0d worst_strobe_distance=%0.1f_clocks (limit %0.1f)",
+            code, code_name(code), 16 << rate, acquisitions[rate], pattern_locks[rate],
+            pattern_flips[rate], late_locks[rate], lock_worst[rate],
+            (locks[rate] > 0) ? lock_total[rate] / $itor(locks[rate]) : 0.0, LOCK_LIMIT,
+            wrong_pattern[rate], wrong_data[rate], scoreboard_bad[rate], worst_distance[rate],
+            $itor(16 << rate) / 4.0);
+        failures = failures + pattern_locks[rate] + pattern_flips[rate] + late_locks[rate] +
+            wrong_pattern[rate] + wrong_data[rate] + scoreboard_bad[rate];
+      end
+      $display("PERF bs_ambiguity_stray code=%0d %s strobes_checked_in_lock=%0d skips=%0d", code,
+               code_name(code), tm_checked - checks_before, tm_skips - skips_before);
+      failures = failures + tm_skips - skips_before;
+    end
+    if (failures != 0) tb_fail("ambiguous_pattern_after_stray");
   endtask
 
   // The half-bit flip next to each cell event, and restarts that change the rate next to a wrap.
-`include "bs_timing_tests.svh"
+  `include "bs_timing_tests.svh"
 
   // ---------------------------------------------------------------- main
   initial begin : main
@@ -1456,6 +1884,18 @@ module tb_pcm_bit_sync;
     fs_prev          = 0;
     fs_max_step      = 0;
     fs_updates       = 0;
+    tb_fall_ps       = 0.0;
+    tm_on            = 1'b0;
+    tm_lag_bits      = 1;
+    tm_checked       = 0;
+    tm_wrong         = 0;
+    tm_off           = 0;
+    tm_skips         = 0;
+    tm_last          = -1;
+    tm_worst         = 0.0;
+    fl_on            = 1'b0;
+    fl_lock_clocks   = 0;
+    fl_flips         = 0;
     set_defaults();
     if (!$value$plusargs("test=%s", tb_test)) begin
       tb_test = "none";
@@ -1490,7 +1930,7 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_config_edges") limit = (LONG_RUN != 0) ? 60000000 : 400000;
     else if (tb_test == "bs_dropout_margin") limit = 20000000;
     else if (tb_test == "bs_ambiguity_stray") limit = 40000000;
-    else if (tb_test == "bs_flip_edges") limit = 40000000;
+    else if (tb_test == "bs_flip_edges") limit = (LONG_RUN != 0) ? 60000000 : 6000000;
     else if (tb_test == "bs_rate_restart") limit = 20000000;
     if (limit == 0) begin
       $display("ERROR: unknown test %s", tb_test);
