@@ -1,8 +1,8 @@
 // bs_cover.sv: cover properties of the bit synchronizer's test plan, one label each, written from
-// the specification ("Test plan", "Lock detection", "Configuration", "Line input", "Loop filter",
-// "Bi-phase half-bit ambiguity", "Reset and restart"), seen from the ports of pcm_bit_sync and the
-// nets between its units. Bound by bs_cover_bind.sv; a point counts when it is hit in any test
-// (tests/coverage_report.sh). Verilator builds only.
+// the specification ("Test plan", "Lock detection", "Configuration", "Line input", "NCO and bit
+// timing", "Loop filter", "Bi-phase half-bit ambiguity", "Reset and restart"), seen from the ports
+// of pcm_bit_sync and the nets between its units. Bound by bs_cover_bind.sv; a point counts when it
+// is hit in any test (tests/coverage_report.sh). Verilator builds only.
 module bs_cover (
     input logic        clk,
     input logic        rst_n,
@@ -26,6 +26,8 @@ module bs_cover (
     input logic        li_edge,
     // NCO and sampled configuration
     input logic        nc_wrap,
+    input logic        nc_mid,
+    input logic        nc_flip,
     input logic [ 2:0] cf_code,
     input logic        cf_biphase,
     input logic [31:0] cf_inc,
@@ -54,10 +56,10 @@ module bs_cover (
   localparam logic [31:0] INC_MAX_NRZ = 32'h2000_0000;
   localparam logic [31:0] INC_MAX_BIPHASE = 32'h1000_0000;
   localparam logic [15:0] COUNT_MAX = 16'hFFFF;
-  // The test plan's long run: 64 cells without a transition have 63 cell ends between the two
-  // transitions that bound them.
-  localparam logic [8:0] LONG_RUN_WRAPS = 9'd63;
+  // The test plan's long run, in bit times between the two transitions that bound it.
+  localparam logic [31:0] LONG_RUN_BITS = 32'd64;
   localparam logic [8:0] QUIET_MAX = 9'd511;
+  localparam logic [63:0] HALF_TURN = 64'h0000_0000_8000_0000;
   localparam integer CFG_W = 3 + 32 + 4 + 4 + 2 + 8 + 8 + 8;
 
   logic [CFG_W-1:0] cv_cfg;
@@ -66,13 +68,33 @@ module bs_cover (
   logic             cv_loss;
   logic             cv_judge;
   logic             cv_cfg_biphase;
+  logic [     31:0] cv_run_bits;  // the run ended by this clock's transition, in bit times
+  logic [      9:0] cv_always;  // the judged window's count of the half that always has one
+  logic [      9:0] cv_other;
+  logic [      9:0] cv_margin;  // the half-bit margin, W/4
+  logic             cv_unproven;  // the judged window's lead strictly between -W/4 and W/4
+  logic             cv_acq_judge;  // a Bi-phase window judged while acquiring
   logic [CFG_W-1:0] cv_cfg_q;  // the ports at the last sampling edge
   logic             cv_code7_q;  // code 7 at the last sampling edge
   logic             cv_up_q;  // an edge since the reset release
   logic             cv_lock_prev_q;
   logic             cv_restart_prev_q;
   logic [     15:0] cv_losses_prev_q;
-  logic [      8:0] cv_quiet_q;  // cell ends since the line's last transition, saturating
+  logic             cv_tr_q;  // li_edge at the last edge: the transition reaches the count now
+  logic [      8:0] cv_quiet_q;  // mid events since the line's last transition, saturating
+  logic [     63:0] cv_run_phase_q;  // NCO steps (inc plus f) since the line's last transition
+  logic             cv_run_locked_q;  // stat_lock in every clock since the last transition
+  logic             cv_run_began_q;  // stat_lock at the last transition
+  logic             cv_run_dropped_q;  // a loss by dropout since the last transition
+  logic [      8:0] cv_run_dropout_q;  // the dropout count at the last transition
+  logic             cv_wrap_prev_q;  // nc_wrap and nc_mid at the edge before
+  logic             cv_mid_prev_q;
+  logic             cv_flip_first_q;  // a flip applied at the last edge, two after a wrap
+  logic             cv_flip_second_q;  // a flip applied at the last edge, two after a mid event
+  logic             cv_unproven_q;  // the last edge judged an unproven window with enough in phase
+  logic             cv_proven_q;  // the last edge judged a lead of W/4 with enough in phase
+  logic             cv_off_q;  // the last edge judged a lead of -W/4
+  logic             cv_unproven_lock_q;  // the last edge judged an unproven window in lock
   logic             cv_line_seen_q;  // a transition since the last sampling edge
   logic             cv_flipped_q;  // a half-bit flip since the last sampling edge
   logic             cv_poor_judge_q;  // in lock, a window judged below the unlock count
@@ -103,6 +125,16 @@ module bs_cover (
   assign cv_judge = rs_rst_n && lk_win_done_q && !lk_restart;
   assign cv_cfg_biphase = cfg_line_code == BIPHL || cfg_line_code == BIPHM ||
       cfg_line_code == BIPHS;
+  // A run's length in bit times: the NCO steps over its clocks, without the proportional steps,
+  // rounded to whole turns. In lock the step is the line's rate, whatever its offset.
+  assign cv_run_bits = 32'((cv_run_phase_q + HALF_TURN) >> 32);
+  // The lead: the count of the half that always carries a transition (mid-cell for Bi-phase-L,
+  // the boundary for -M and -S) less the other's, compared here without a sign.
+  assign cv_always = {2'b00, (cf_code == BIPHL) ? lk_win_mid_q : lk_win_boundary_q};
+  assign cv_other = {2'b00, (cf_code == BIPHL) ? lk_win_boundary_q : lk_win_mid_q};
+  assign cv_margin = {1'b0, cv_window >> 2};
+  assign cv_unproven = cv_always + cv_margin > cv_other && cv_other + cv_margin > cv_always;
+  assign cv_acq_judge = cv_judge && cf_biphase && !stat_lock;
 
   initial begin
     cv_fast_codes_q  = '0;
@@ -121,7 +153,21 @@ module bs_cover (
       cv_lock_prev_q      <= 1'b0;
       cv_restart_prev_q   <= 1'b0;
       cv_losses_prev_q    <= '0;
+      cv_tr_q             <= 1'b0;
       cv_quiet_q          <= '0;
+      cv_run_phase_q      <= '0;
+      cv_run_locked_q     <= 1'b0;
+      cv_run_began_q      <= 1'b0;
+      cv_run_dropped_q    <= 1'b0;
+      cv_run_dropout_q    <= '0;
+      cv_wrap_prev_q      <= 1'b0;
+      cv_mid_prev_q       <= 1'b0;
+      cv_flip_first_q     <= 1'b0;
+      cv_flip_second_q    <= 1'b0;
+      cv_unproven_q       <= 1'b0;
+      cv_proven_q         <= 1'b0;
+      cv_off_q            <= 1'b0;
+      cv_unproven_lock_q  <= 1'b0;
       cv_line_seen_q      <= 1'b0;
       cv_flipped_q        <= 1'b0;
       cv_poor_judge_q     <= 1'b0;
@@ -131,8 +177,38 @@ module bs_cover (
       cv_lock_prev_q    <= stat_lock;
       cv_restart_prev_q <= restart;
       cv_losses_prev_q  <= stat_lock_losses;
-      if (li_edge) cv_quiet_q <= '0;
-      else if (nc_wrap && cv_quiet_q != QUIET_MAX) cv_quiet_q <= cv_quiet_q + 9'd1;
+      // A transition captured at E clears the dropout count at E+5 (li_edge is seen at E+4); a mid
+      // event M counts at M+1, and a transition at the same edge wins.
+      cv_tr_q           <= li_edge;
+      if (cv_tr_q) cv_quiet_q <= '0;
+      else if (nc_mid && cv_quiet_q != QUIET_MAX) cv_quiet_q <= cv_quiet_q + 9'd1;
+      // The run from this transition: its clock is the run's first.
+      if (li_edge) begin
+        cv_run_phase_q   <= {32'd0, cf_inc} + {{32{stat_freq_offset[31]}}, stat_freq_offset};
+        cv_run_locked_q  <= stat_lock;
+        cv_run_began_q   <= stat_lock;
+        cv_run_dropped_q <= 1'b0;
+        cv_run_dropout_q <= cf_dropout_bits;
+      end else begin
+        cv_run_phase_q <= cv_run_phase_q + {32'd0, cf_inc} +
+            {{32{stat_freq_offset[31]}}, stat_freq_offset};
+        cv_run_locked_q <= cv_run_locked_q && stat_lock;
+        if (cv_loss && cv_quiet_q >= cf_dropout_bits) cv_run_dropped_q <= 1'b1;
+      end
+      // Flip rule: a flip applied two edges after a wrap makes the mid event at its own edge, one
+      // applied two edges after a mid event a wrap.
+      cv_wrap_prev_q <= nc_wrap;
+      cv_mid_prev_q <= nc_mid;
+      cv_flip_first_q <= nc_flip && cv_wrap_prev_q && !nc_wrap && !nc_mid;
+      cv_flip_second_q <= nc_flip && cv_mid_prev_q && !nc_wrap && !nc_mid;
+      // Half-bit margin: a lead of W/4 proves the half, -W/4 is half a bit off, one in between
+      // leaves it unproven.
+      cv_unproven_q <= cv_acq_judge && cv_unproven && lk_win_inphase_q >= cf_lock_count;
+      cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin &&
+          lk_win_inphase_q >= cf_lock_count;
+      cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin;
+      cv_unproven_lock_q <= cv_judge && cf_biphase && stat_lock && cv_unproven &&
+          lk_win_inphase_q >= cf_unlock_count;
       cv_poor_judge_q <= cv_judge && stat_lock && lk_win_inphase_q < cf_unlock_count;
       if (lk_restart) begin
         cv_cfg_q            <= cv_cfg;
@@ -202,7 +278,7 @@ module bs_cover (
   cp_lock_every_window :
   cover property (@(posedge clk) &cv_windows_q);
 
-  // Cover point: loss of lock by dropout (no transition for the dropout's cell ends), and by a
+  // Cover point: loss of lock by dropout (no transition for the dropout's mid events), and by a
   // window below the unlock count.
   cp_loss_dropout :
   cover property (@(posedge clk) cv_loss && cv_quiet_q >= cf_dropout_bits);
@@ -229,13 +305,34 @@ module bs_cover (
   cover property (@(posedge clk) rs_rst_n && cf_freq_limit != 32'd0 &&
       stat_freq_offset == -cf_freq_limit);
 
-  // Cover point: Bi-phase half-bit flip, then lock on the right half; a window whose classes are
-  // equal (ambiguous data) with enough in-phase transitions for lock.
+  // Cover point: Bi-phase half-bit flip, then lock on the right half.
   cp_biphase_flip_then_lock :
   cover property (@(posedge clk) cv_lock_rise && cf_biphase && cv_flipped_q);
-  cp_biphase_halves_equal :
-  cover property (@(posedge clk) cv_judge && cf_biphase && !stat_lock &&
-      lk_win_boundary_q == lk_win_mid_q && lk_win_inphase_q >= cf_lock_count);
+
+  // Cover point: while acquiring, a Bi-phase window with a lead strictly between -W/4 and W/4
+  // and enough in phase for lock: no lock and no flip at its judgement.
+  cp_biphase_half_unproven :
+  cover property (@(posedge clk) rs_rst_n && cv_unproven_q && !stat_lock && !lk_flip);
+
+  // Cover point: in lock, a Bi-phase window with the half unproven and enough in phase to keep
+  // lock: no loss.
+  cp_biphase_unproven_keeps_lock :
+  cover property (@(posedge clk) rs_rst_n && cv_unproven_lock_q && stat_lock);
+
+  // Cover point: the half proven at a lead of exactly W/4: lock.
+  cp_biphase_proven_at_margin :
+  cover property (@(posedge clk) rs_rst_n && cv_proven_q && stat_lock);
+
+  // Cover point: half a bit off at a lead of exactly -W/4 while acquiring: a flip.
+  cp_biphase_off_at_margin :
+  cover property (@(posedge clk) rs_rst_n && cv_off_q && lk_flip);
+
+  // Cover point: a half-bit flip applied two edges after a wrap (it makes the mid event), and one
+  // applied two edges after a mid event (it makes a wrap).
+  cp_flip_after_wrap :
+  cover property (@(posedge clk) rs_rst_n && cv_flip_first_q && nc_mid);
+  cp_flip_after_mid :
+  cover property (@(posedge clk) rs_rst_n && cv_flip_second_q && nc_wrap);
 
   // Cover point: a one-sample glitch in lock, removed by the majority filter.
   cp_glitch_filtered :
@@ -244,7 +341,18 @@ module bs_cover (
 
   // Cover point: a run of 64 cells without a transition ends in lock.
   cp_long_run_in_lock :
-  cover property (@(posedge clk) rs_rst_n && stat_lock && li_edge && cv_quiet_q >= LONG_RUN_WRAPS);
+  cover property (@(posedge clk) rs_rst_n && li_edge && stat_lock && cv_run_locked_q &&
+      cv_run_bits >= LONG_RUN_BITS);
+
+  // Cover point: a run of exactly D - 1 bit times without a transition (D the dropout count) ends
+  // in lock, lock held through it; a run of exactly D bit times that began in lock lost it by
+  // dropout.
+  cp_dropout_run_short_of_d :
+  cover property (@(posedge clk) rs_rst_n && li_edge && stat_lock && cv_run_locked_q &&
+      cf_dropout_bits >= 9'd2 && cv_run_bits == {23'd0, cf_dropout_bits - 9'd1});
+  cp_dropout_run_of_d :
+  cover property (@(posedge clk) rs_rst_n && li_edge && cv_run_began_q && cv_run_dropped_q &&
+      cv_run_bits == {23'd0, cv_run_dropout_q});
 
   // Cover point: a loss of lock with stat_lock_losses already at its ceiling.
   cp_losses_at_ceiling :

@@ -21,6 +21,8 @@ bind pcm_bit_sync bs_cover u_bs_cover (
     .li_level         (li_level),
     .li_edge          (li_edge),
     .nc_wrap          (nc_wrap),
+    .nc_mid           (nc_mid),
+    .nc_flip          (u_nco.nc_flip_c),
     .cf_code          (cf_code),
     .cf_biphase       (cf_biphase),
     .cf_inc           (cf_inc),
