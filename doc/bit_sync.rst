@@ -229,6 +229,8 @@ half-bit flip of `Bi-phase half-bit ambiguity`_.
   ``V+2`` is no edge where the step alone would wrap or would first reach
   2^31 in the cell (there it would also carry ``phase`` past 2^32 and end the
   cell with no mid event); a flip not applied there waits for the next event.
+  An acquisition restart drops a flip not yet applied (the new configuration
+  need not be Bi-phase, nor its rate one whose half cell leaves the room).
   Applied from the first half, the flip makes its own edge the mid event; from
   the second half, a wrap. So no edge is both a wrap and a mid event, every
   cell has one of each, and the event the flip makes comes two edges after the
@@ -391,10 +393,12 @@ of the other; the *half-bit margin* is W/4 (4, 8, 16, 32 for W = 16 to 128).
 
 * *Half proven*: a lead of at least W/4. A window gives lock only with the
   half proven (and the in-phase count).
-* *Half a bit off*: a lead of at most -W/4. In ACQUIRE, ``flip`` adds 2^31 to
-  ``phase`` once (a forward jump by the flip rule of `NCO and bit timing`_;
-  the cell it cuts gives one garbage bit) and that window cannot give lock; in
-  LOCKED it is a loss of lock.
+* *Half a bit off*: a lead of at most -W/4. In ACQUIRE, in a window with the
+  in-phase count for lock (a settled loop: while the loop pulls in,
+  transitions near the quarter-bit border are classed either way), ``flip``
+  adds 2^31 to ``phase`` once (a forward jump by the flip rule of `NCO and bit
+  timing`_; the cell it cuts gives one garbage bit) and that window cannot give
+  lock; in LOCKED it is a loss of lock.
 * In between, the half is unproven: no flip, no lock, and in lock no loss.
 
 Random data puts about 2W/3 of a window's transitions in the class that
@@ -459,19 +463,31 @@ Lock detection
   acquisition restart and from the previous window's end. Its *in-phase
   count* is the number of them in phase (`Phase detector`_). The window ends
   at its W-th transition and is judged in the clock after.
-* *Dropout*: D = ``cfg_dropout_bits`` mid events (0: 256) with no transition
-  between them. In lock a mid event lies half a bit from every transition, so
-  a run of R bit times between two transitions holds exactly R mid events
-  when each of the two has a phase error e with -1/2 < e < 1/2 bit less one
-  clock: D bit times without a transition are a dropout, D - 1 never are. A
-  transition captured at ``E`` (`Line input`_) clears the count at ``E+5``; a
-  mid event ``M`` is counted at ``M+1``, and where ``E+5`` = ``M+1`` the
-  transition wins and that mid event is not counted. The dropout is found at
-  ``M+1`` of the D-th mid event. In LOCKED it is a loss of lock
-  (``stat_lock`` falls and ``stat_lock_losses`` counts at ``M+1``, acquisition
-  restarts at ``M+2``); in ACQUIRE it restarts acquisition at ``M+2`` (the
-  configuration is sampled, so a setting made while the line is idle takes
-  effect), no loss counted, and a window judged at ``M+1`` gives no lock.
+* *Dropout*: D = ``cfg_dropout_bits`` counted events (0: 256) with no
+  transition between them. The counted event is the one that lies half a bit
+  from the code's transitions in lock: the mid event for the NRZ codes and
+  RNRZ-L (transitions on cell boundaries) and for Bi-phase-M and -S (every
+  boundary carries one, a mid-cell only some), the wrap for Bi-phase-L (every
+  mid-cell carries one).
+
+  - NRZ codes: a run of R bit times between two transitions over which the
+    NCO turns R cells (the phase error of each of the two, the drift over the
+    run included, within -1/2 < e < 1/2 bit less one clock) holds exactly R
+    mid events: D bit times without a transition are a dropout, D - 1 never
+    are.
+  - Bi-phase: in lock a run between transitions is at most one bit and counts
+    at most one event, so with D >= 2 data never drops out in lock; a still
+    line is found D - 1/2 to D + 1/2 bit times after its last transition.
+  - D = 1 is a dropout at every cell without a transition: no line keeps lock.
+
+  A transition captured at ``E`` (`Line input`_) clears the count at ``E+5``; a
+  counted event at ``V`` is counted at ``V+1``, and where ``E+5`` = ``V+1`` the
+  transition wins and that event is not counted. The dropout is found at
+  ``V+1`` of the D-th event. In LOCKED it is a loss of lock (``stat_lock``
+  falls and ``stat_lock_losses`` counts at ``V+1``, acquisition restarts at
+  ``V+2``); in ACQUIRE it restarts acquisition at ``V+2`` (the configuration
+  is sampled, so a setting made while the line is idle takes effect), no loss
+  counted, and a window judged at ``V+1`` gives no lock.
 * An *acquisition restart* (``restart`` high, reset release, a loss, a dropout
   in ACQUIRE) clears the frequency term, the window counts and the dropout
   timer, restarts the derandomizer and samples the configuration. ``phase``

@@ -1,17 +1,19 @@
 // bs_lock.v: PCM bit synchronizer lock detector.
 // Counts in-phase transitions over a window of transitions, resolves the
 // Bi-phase half-bit ambiguity from the transition classes, times dropouts in
-// mid-cell events, keeps the lock state and the lock-loss counter, and issues
-// each acquisition restart, at which the configuration is sampled.
+// cell events half a bit from the code's transitions, keeps the lock state and
+// the lock-loss counter, and issues each acquisition restart, at which the
+// configuration is sampled.
 
 module bs_lock (
     input  wire        clk,
     input  wire        rst_n,
     input  wire        restart,
-    // Classed transitions and mid-cell events
+    // Classed transitions and cell events
     input  wire        lf_tr_valid,
     input  wire        lf_tr_inphase,
     input  wire        lf_tr_mid,
+    input  wire        nc_wrap,
     input  wire        nc_mid,
     // Sampled configuration
     input  wire [ 2:0] cf_code,
@@ -57,8 +59,10 @@ module bs_lock (
   wire [  BS_WIN_W-1:0] lk_margin_c;
   wire                  lk_misaligned_c;
   wire                  lk_aligned_c;
+  wire                  lk_settled_c;
   wire                  lk_good_c;
   wire                  lk_poor_c;
+  wire                  lk_quiet_event_c;
   wire [ BS_DROP_W-1:0] lk_quiet_next_c;
   wire                  lk_dropout_c;
   wire                  lk_judge_c;
@@ -87,15 +91,23 @@ module bs_lock (
   // Counts are at most W = 128 and the margin at most 32: no carry out of 8 bits.
   assign lk_misaligned_c = cf_biphase & (lk_other_c >= lk_always_c + lk_margin_c);
   assign lk_aligned_c = ~cf_biphase | (lk_always_c >= lk_other_c + lk_margin_c);
-  assign lk_good_c = (lk_win_inphase_q >= cf_lock_count) & lk_aligned_c;
+  // The classes are read only from a settled loop (the in-phase count for
+  // lock): while it pulls in, transitions near the quarter-bit border are
+  // classed either way, and a flip taken then could be a wrong one.
+  assign lk_settled_c = (lk_win_inphase_q >= cf_lock_count);
+  assign lk_good_c = lk_settled_c & lk_aligned_c;
   assign lk_poor_c = (lk_win_inphase_q < cf_unlock_count) | lk_misaligned_c;
 
-  // Dropout: the given number of mid-cell events with no transition between
-  // them. In lock a mid event lies half a bit from every transition, so a run of
-  // R bit times holds R of them whatever the phase error at its two ends, where
-  // cell ends, near the transitions, give R or R + 1.
+  // Dropout: the given number of cell events with no transition between them,
+  // counting the event that lies half a bit from the code's transitions in
+  // lock: the mid event for the NRZ codes, whose transitions sit on cell
+  // boundaries, and for Bi-phase-M and -S, whose mid-cell transitions come and
+  // go; the wrap for Bi-phase-L, whose transitions sit on every mid-cell. An
+  // event that can fall on either side of a transition would let a run of R bit
+  // times count R + 1.
+  assign lk_quiet_event_c = (cf_code == BS_CODE_BIPHL) ? nc_wrap : nc_mid;
   assign lk_quiet_next_c = lk_quiet_q + 9'd1;
-  assign lk_dropout_c = nc_mid & ~lf_tr_valid & (lk_quiet_next_c >= cf_dropout_bits);
+  assign lk_dropout_c = lk_quiet_event_c & ~lf_tr_valid & (lk_quiet_next_c >= cf_dropout_bits);
 
   assign lk_judge_c = lk_win_done_q & ~lk_restart_c;
   assign lk_loss_c          = (lk_state_q == BS_LOCKED) & ~lk_restart_c &
@@ -122,7 +134,7 @@ module bs_lock (
       // A loss in lock, or a dropout while acquiring, restarts acquisition at the
       // next edge.
       lk_event_q    <= lk_loss_c | (lk_dropout_c & (lk_state_q == BS_ACQUIRE) & ~lk_restart_c);
-      lk_flip_q     <= lk_judge_c & (lk_state_q == BS_ACQUIRE) & lk_misaligned_c;
+      lk_flip_q     <= lk_judge_c & (lk_state_q == BS_ACQUIRE) & lk_settled_c & lk_misaligned_c;
 
       // Window counts; the W-th transition closes the window and is judged in
       // the next clock.
@@ -144,11 +156,11 @@ module bs_lock (
         lk_win_mid_q      <= lk_mid_next_c;
       end
 
-      // A transition in a mid event's clock clears the count: that mid event is
+      // A transition in a counted event's clock clears the count: that event is
       // not counted.
       if (lk_restart_c | lf_tr_valid | lk_dropout_c) begin
         lk_quiet_q <= {BS_DROP_W{1'b0}};
-      end else if (nc_mid) begin
+      end else if (lk_quiet_event_c) begin
         lk_quiet_q <= lk_quiet_next_c;
       end
 

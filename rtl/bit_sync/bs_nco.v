@@ -11,6 +11,8 @@ module bs_nco (
     input  wire [31:0] lf_freq,
     input  wire [31:0] lf_pcorr,
     input  wire        lk_flip,
+    // Acquisition restart: a flip not yet applied belongs to the old acquisition
+    input  wire        lk_restart,
     // Phase and cell events
     output wire [31:0] nc_phase,
     output wire        nc_wrap,
@@ -48,8 +50,10 @@ module bs_nco (
   // eight steps at the Bi-phase rates, at least two before the next: every
   // out_clk phase lasts two clocks. It waits out an edge that would wrap or
   // first cross the middle by itself, so no edge is both a wrap and a mid event
-  // and no cell loses its mid event; it then waits for the next event.
-  assign nc_flip_req_c = lk_flip | nc_flip_pend_q;
+  // and no cell loses its mid event; it then waits for the next event. An
+  // acquisition restart drops it: the new configuration may not be Bi-phase,
+  // nor its rate one whose half cell leaves room for the flip.
+  assign nc_flip_req_c = (lk_flip | nc_flip_pend_q) & ~lk_restart;
   assign nc_flip_c = nc_flip_req_c & nc_event_q & ~nc_wrap_q & ~nc_mid_q & ~nc_carry_c &
       (nc_mid_done_q | ~nc_total_c[BS_PHASE_W-1]);
   assign nc_phase_d = {nc_total_c[BS_PHASE_W-1] ^ nc_flip_c, nc_total_c[BS_PHASE_W-2:0]};

@@ -122,15 +122,16 @@ module pcm_bit_sync (
   );
 
   bs_nco u_nco (
-      .clk     (clk),
-      .rst_n   (rs_rst_n),
-      .cf_inc  (cf_inc),
-      .lf_freq (lf_freq),
-      .lf_pcorr(lf_pcorr),
-      .lk_flip (lk_flip),
-      .nc_phase(nc_phase),
-      .nc_wrap (nc_wrap),
-      .nc_mid  (nc_mid)
+      .clk       (clk),
+      .rst_n     (rs_rst_n),
+      .cf_inc    (cf_inc),
+      .lf_freq   (lf_freq),
+      .lf_pcorr  (lf_pcorr),
+      .lk_flip   (lk_flip),
+      .lk_restart(lk_restart),
+      .nc_phase  (nc_phase),
+      .nc_wrap   (nc_wrap),
+      .nc_mid    (nc_mid)
   );
 
   bs_integrate u_integrate (
@@ -172,6 +173,7 @@ module pcm_bit_sync (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
+      .nc_wrap         (nc_wrap),
       .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
