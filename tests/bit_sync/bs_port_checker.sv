@@ -39,37 +39,73 @@ module bs_port_checker (
   // Strobes since the last out_clk rise, counted from the first rise after reset.
   logic          ck_rise_seen;
   integer        ck_strobes;
-  // Clocks since the last strobe, and whether the interval saw a restart or an unlocked clock.
+  logic          ck_clk_prev;
+
+  // ---------------------------------------------------------------- strobe interval
+  // The strobe comes two edges after its wrap, so the interval from the strobe of the wrap W to
+  // that of the next wrap W' is the cell's length L. A cell is checked when its steps all come
+  // from one sampled increment: no sampling edge from W-1 to W' (the step register takes a new
+  // increment into the NCO from the second edge after its sampling edge, and the wrap residual
+  // at W is one step). lk_restart high in a clock makes that clock's ending edge a sampling edge;
+  // ck_restart_hist[n] is lk_restart n+1 clocks ago, so at a strobe [3] and [2] are the edges W-1
+  // and W of its wrap. The bound takes the configuration and the lock state of the cell's own
+  // clocks, two clocks behind the strobe: a sampling edge just after W' changes cf_* before it.
+  logic   [ 3:0] ck_restart_hist;
+  logic   [31:0] ck_inc_hist     [2];
+  logic   [ 3:0] ck_kp_hist      [2];
+  logic   [ 1:0] ck_biphase_hist;
+  logic   [ 1:0] ck_lock_hist;
   logic   [63:0] ck_interval;
   logic          ck_strobe_seen;
   logic          ck_restarted;
   logic          ck_unlocked;
-  logic          ck_clk_prev;
-  // Rate range of one cell in clocks: 2^32 / inc at the frequency term's clamp (+-1/64), each of
-  // up to two proportional steps per cell (2^-kp of at most 1/2 bit; 1/4 for Bi-phase) and one
-  // clock of rounding; unlocked Bi-phase also a half-bit flip (the cell cut by half a bit).
-  logic   [63:0] ck_nominal;
-  logic   [63:0] ck_step;
-  logic   [63:0] ck_min;
-  logic   [63:0] ck_max;
+  logic          ck_rate_checked;
+  // The bound, in exact 64-bit integers: s_min and s_max the least and most step, inc -+ inc/64
+  // (the frequency term's clamp); P the largest proportional step, 2^-kp of the detector's range
+  // (1/2 bit for the NRZ codes, 1/4 for Bi-phase) plus one unit of the ~e bias; K the most
+  // corrections in one cell, two (NRZ) or three (Bi-phase) from transitions jittered by 1/8 bit
+  // plus two from a two-sample glitch. The shortest cell has K + 1 corrections forward (one more
+  // at the wrap that starts it) at s_max, the longest K back at s_min, each to one clock of
+  // rounding: floor((2^32 - (K+1) P) / s_max) - 1 <= L <= floor((2^32 + K P) / s_min) + 1. A
+  // Bi-phase cell with an unlocked clock may be cut by a half-bit flip: 2^31 in place of 2^32 in
+  // the least. A least below 1 is no bound.
+  longint        ck_inc_cell;
+  longint        ck_step_min;
+  longint        ck_step_max;
+  longint        ck_pstep;
+  longint        ck_corrections;
+  longint        ck_least;
+  longint        ck_most;
 
   always_comb begin
-    ck_nominal = (cf_inc == 32'd0) ? 64'd0 : (64'd1 << 32) / {32'd0, cf_inc};
-    ck_step    = (cf_biphase ? ck_nominal >> 2 : ck_nominal >> 1) >> cf_kp_shift;
-    ck_min     = ck_nominal * 64 / 65 - 2 * ck_step - 1;
-    if (cf_biphase && ck_unlocked) ck_min = ck_min / 2;
-    ck_max = (ck_nominal * 64 + 62) / 63 + 2 * ck_step + 1;
+    // The history holds 0 only in the two clocks after reset, before any strobe: read as 1.
+    ck_inc_cell = (ck_inc_hist[1] == 32'd0) ? 64'sd1 : longint'(ck_inc_hist[1]);
+    ck_step_min = ck_inc_cell - (ck_inc_cell >>> 6);
+    ck_step_max = ck_inc_cell + (ck_inc_cell >>> 6);
+    ck_pstep = ((ck_biphase_hist[1] ? 64'sd1 <<< 30 : 64'sd1 <<< 31) >>> ck_kp_hist[1]) + 1;
+    ck_corrections = ck_biphase_hist[1] ? 64'sd5 : 64'sd4;
+    ck_least       = (((ck_biphase_hist[1] && ck_unlocked) ? 64'sd1 <<< 31 : 64'sd1 <<< 32) -
+                      (ck_corrections + 1) * ck_pstep) / ck_step_max - 1;
+    ck_most = ((64'sd1 <<< 32) + ck_corrections * ck_pstep) / ck_step_min + 1;
+    ck_rate_checked = out_strobe && ck_strobe_seen && !ck_restarted && !ck_restart_hist[2];
   end
 
   always_ff @(posedge clk or negedge rs_rst_n) begin
     if (!rs_rst_n) begin
-      ck_rise_seen   <= 1'b0;
-      ck_strobes     <= 0;
-      ck_interval    <= 64'd0;
-      ck_strobe_seen <= 1'b0;
-      ck_restarted   <= 1'b0;
-      ck_unlocked    <= 1'b0;
-      ck_clk_prev    <= 1'b0;
+      ck_rise_seen    <= 1'b0;
+      ck_strobes      <= 0;
+      ck_clk_prev     <= 1'b0;
+      ck_restart_hist <= 4'd0;
+      ck_inc_hist[0]  <= 32'd0;
+      ck_inc_hist[1]  <= 32'd0;
+      ck_kp_hist[0]   <= 4'd0;
+      ck_kp_hist[1]   <= 4'd0;
+      ck_biphase_hist <= 2'd0;
+      ck_lock_hist    <= 2'd0;
+      ck_interval     <= 64'd0;
+      ck_strobe_seen  <= 1'b0;
+      ck_restarted    <= 1'b0;
+      ck_unlocked     <= 1'b0;
     end else begin
       ck_clk_prev <= out_clk;
       if (out_clk && !ck_clk_prev) begin
@@ -78,15 +114,24 @@ module bs_port_checker (
       end else if (out_strobe) begin
         ck_strobes <= ck_strobes + 1;
       end
+      ck_restart_hist <= {ck_restart_hist[2:0], lk_restart};
+      ck_inc_hist[0]  <= cf_inc;
+      ck_inc_hist[1]  <= ck_inc_hist[0];
+      ck_kp_hist[0]   <= cf_kp_shift;
+      ck_kp_hist[1]   <= ck_kp_hist[0];
+      ck_biphase_hist <= {ck_biphase_hist[0], cf_biphase};
+      ck_lock_hist    <= {ck_lock_hist[0], stat_lock};
       if (out_strobe) begin
+        // The next cell starts at this strobe's wrap W: its clocks from W on, its sampling
+        // edges from W-1 on.
         ck_strobe_seen <= 1'b1;
         ck_interval    <= 64'd1;
-        ck_restarted   <= lk_restart;
-        ck_unlocked    <= !stat_lock;
+        ck_restarted   <= ck_restart_hist[3] || ck_restart_hist[2];
+        ck_unlocked    <= !ck_lock_hist[1];
       end else begin
         ck_interval  <= ck_interval + 64'd1;
-        ck_restarted <= ck_restarted || lk_restart;
-        ck_unlocked  <= ck_unlocked || !stat_lock;
+        ck_restarted <= ck_restarted || ck_restart_hist[2];
+        ck_unlocked  <= ck_unlocked || !ck_lock_hist[1];
       end
     end
   end
@@ -104,9 +149,9 @@ module bs_port_checker (
   a_strobe_one_clock :
   assert property (@(posedge clk) disable iff (!rs_rst_n) out_strobe |=> !out_strobe);
   a_strobe_rate :
-  assert property (@(posedge clk) disable iff (!rs_rst_n) out_strobe && ck_strobe_seen &&
-                   !ck_restarted && !lk_restart |->
-                   ck_interval >= ck_min && ck_interval <= ck_max);
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_rate_checked |->
+                   longint'(ck_interval) <= ck_most &&
+                   (ck_least < 1 || longint'(ck_interval) >= ck_least));
   a_losses_step :
   assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock_losses == $past(
       stat_lock_losses
@@ -156,32 +201,34 @@ module bs_port_checker (
   // ---------------------------------------------------------------- lock detection
   // The checker's own windows and dropout count from the specification; the state, the sampling
   // edges, the flip and the losses are checked at every edge against them.
-  logic       ck_lk_up;
+  logic              ck_lk_up;
   // A loss, or a dropout while acquiring, found at the last edge: this edge restarts acquisition.
-  logic       ck_event;
-  logic [7:0] ck_seen;
-  logic [7:0] ck_inphase;
-  logic [7:0] ck_boundary;
-  logic [7:0] ck_mid;
-  logic       ck_ended;
-  logic [7:0] ck_win_inphase;
-  logic [7:0] ck_win_boundary;
-  logic [7:0] ck_win_mid;
-  logic [8:0] ck_quiet;
-  logic       ck_state;
-  logic       ck_loss_prev;
-  logic       ck_flip_exp;
-  logic       ck_acq_restart;
-  logic       ck_last;
-  logic       ck_judge;
-  logic [7:0] ck_always;
-  logic [7:0] ck_other;
-  logic       ck_good;
-  logic       ck_misaligned;
-  logic       ck_poor;
-  logic       ck_dropout;
-  logic       ck_loss;
-  logic       ck_state_next;
+  logic              ck_event;
+  logic        [7:0] ck_seen;
+  logic        [7:0] ck_inphase;
+  logic        [7:0] ck_boundary;
+  logic        [7:0] ck_mid;
+  logic              ck_ended;
+  logic        [7:0] ck_win_inphase;
+  logic        [7:0] ck_win_boundary;
+  logic        [7:0] ck_win_mid;
+  logic        [8:0] ck_quiet;
+  logic              ck_state;
+  logic              ck_loss_prev;
+  logic              ck_flip_exp;
+  logic              ck_acq_restart;
+  logic              ck_last;
+  logic              ck_judge;
+  logic        [7:0] ck_always;
+  logic        [7:0] ck_other;
+  logic signed [8:0] ck_lead;
+  logic signed [8:0] ck_margin;
+  logic              ck_good;
+  logic              ck_misaligned;
+  logic              ck_poor;
+  logic              ck_dropout;
+  logic              ck_loss;
+  logic              ck_state_next;
 
   always_comb begin
     // The sampling edges: restart high, the first edge after the release, the edge after a loss
@@ -193,10 +240,18 @@ module bs_port_checker (
     // The class that always carries a transition: mid-cell for Bi-phase-L, the boundary for -M, -S.
     ck_always = (cf_code == CODE_BIPHL) ? ck_win_mid : ck_win_boundary;
     ck_other = (cf_code == CODE_BIPHL) ? ck_win_boundary : ck_win_mid;
-    ck_good = ck_win_inphase >= cf_lock_count && (!cf_biphase || ck_always > ck_other);
-    ck_misaligned = cf_biphase && ck_always < ck_other;
+    // The lead of the window and the half-bit margin W/4: the half is proven by a lead of at
+    // least W/4 and half a bit off at a lead of at most -W/4; in between neither flip, nor lock,
+    // nor loss.
+    ck_lead = $signed({1'b0, ck_always}) - $signed({1'b0, ck_other});
+    ck_margin = $signed(9'd4 << cf_lock_window);
+    ck_good = ck_win_inphase >= cf_lock_count && (!cf_biphase || ck_lead >= ck_margin);
+    ck_misaligned = cf_biphase && ck_lead <= -ck_margin;
     ck_poor = ck_win_inphase < cf_unlock_count || ck_misaligned;
-    ck_dropout = !ck_acq_restart && nc_wrap && !lf_tr_valid && ck_quiet + 9'd1 >= cf_dropout_bits;
+    // Dropout: D mid events with no transition between them. A transition (lf_tr_valid, the
+    // clock before E+5) clears the count at the edge where a mid event in the same clock would be
+    // counted, and that mid event is not; the D-th counted mid event finds the dropout.
+    ck_dropout = !ck_acq_restart && nc_mid && !lf_tr_valid && ck_quiet + 9'd1 >= cf_dropout_bits;
     ck_loss = !ck_acq_restart && stat_lock == LOCKED && ((ck_judge && ck_poor) || ck_dropout);
     ck_state_next  = (ck_acq_restart || ck_loss) ? ACQUIRE :
         (stat_lock == ACQUIRE && ck_judge && ck_good && !ck_dropout) ? LOCKED : stat_lock;
@@ -242,7 +297,7 @@ module bs_port_checker (
         ck_win_mid      <= ck_mid + {7'd0, lf_tr_mid};
       end
       if (ck_acq_restart || lf_tr_valid || ck_dropout) ck_quiet <= 9'd0;
-      else if (nc_wrap) ck_quiet <= ck_quiet + 9'd1;
+      else if (nc_mid) ck_quiet <= ck_quiet + 9'd1;
     end
   end
 
