@@ -1,5 +1,5 @@
 // bs_formal_lock.sv: formal harness for bs_lock from reset, every input free: the classed
-// transitions, the mid-cell events and the sampled configuration, which changes only after a
+// transitions, the wrap and mid events and the sampled configuration, which changes only after a
 // sampling edge (bs_formal_config proves that). The harness keeps its own windows, half-bit lead
 // and dropout count from the specification ("Lock detection", "Bi-phase half-bit ambiguity",
 // "Reset and restart") and checks the lock state, the sampling edges, the flip and the losses.
@@ -10,6 +10,7 @@ module bs_formal_lock (
     input wire       lf_tr_valid,
     input wire       lf_tr_inphase,
     input wire       lf_tr_mid,
+    input wire       nc_wrap,
     input wire       nc_mid,
     input wire [2:0] cf_code,
     input wire       cf_biphase,
@@ -32,6 +33,7 @@ module bs_formal_lock (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
+      .nc_wrap         (nc_wrap),
       .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
@@ -59,8 +61,11 @@ module bs_formal_lock (
   reg         [ 7:0] fv_win_inphase_q;
   reg         [ 7:0] fv_win_boundary_q;
   reg         [ 7:0] fv_win_mid_q;
-  // Mid events counted since the last transition, restart or dropout.
+  // Counted events (wraps for Bi-phase-L, mid events otherwise) since the last transition,
+  // restart or dropout.
   reg         [ 8:0] fv_quiet_q;
+  // Cover bookkeeping: a mid event with no transition in its clock since the count was cleared.
+  reg                fv_mid_between_q;
   // What this edge must show, worked out at the last one.
   reg                fv_state_q;
   reg                fv_loss_q;
@@ -83,7 +88,10 @@ module bs_formal_lock (
   wire               fv_unproven;
   wire               fv_good;
   wire               fv_poor;
-  wire               fv_mid_counted;
+  wire               fv_settled;
+  wire               fv_flip_due;
+  wire               fv_counted_event;
+  wire               fv_event_counted;
   wire               fv_dropout;
   wire               fv_loss;
   wire               fv_state_next;
@@ -106,14 +114,21 @@ module bs_formal_lock (
   assign fv_proven = fv_lead >= fv_margin;
   assign fv_misaligned = cf_biphase && fv_lead <= -fv_margin;
   assign fv_unproven = cf_biphase && !fv_proven && !fv_misaligned;
-  assign fv_good = fv_win_inphase_q >= cf_lock_count && (!cf_biphase || fv_proven);
+  // The in-phase count for lock: a settled loop, whose classes a flip may be taken from.
+  assign fv_settled = fv_win_inphase_q >= cf_lock_count;
+  assign fv_good = fv_settled && (!cf_biphase || fv_proven);
   assign fv_poor = fv_win_inphase_q < cf_unlock_count || fv_misaligned;
-  // Dropout: D mid events with no transition between them. A mid event is counted at the edge
-  // that ends its clock (M + 1), a transition clears the count at the edge that ends its
-  // lf_tr_valid clock (E + 5 for the capture edge E); in one clock the transition wins and the
-  // mid event is not counted. The dropout is found at the D-th counted mid event.
-  assign fv_mid_counted = nc_mid && !lf_tr_valid;
-  assign fv_dropout = !fv_restart && fv_mid_counted && fv_quiet_q + 9'd1 == cf_dropout_bits;
+  // The flip: an acquiring window half a bit off, with the in-phase count for lock.
+  assign fv_flip_due = fv_judge && stat_lock == BS_ACQUIRE && fv_misaligned && fv_settled;
+  // Dropout: D counted events with no transition between them, the counted event being the one
+  // half a bit from the code's transitions in lock: the wrap for Bi-phase-L, the mid event for
+  // every other code. An event is counted at the edge that ends its clock (V + 1), a transition
+  // clears the count at the edge that ends its lf_tr_valid clock (E + 5 for the capture edge E);
+  // in one clock the transition wins and the event is not counted. The dropout is found at the
+  // D-th counted event.
+  assign fv_counted_event = (cf_code == BS_CODE_BIPHL) ? nc_wrap : nc_mid;
+  assign fv_event_counted = fv_counted_event && !lf_tr_valid;
+  assign fv_dropout = !fv_restart && fv_event_counted && fv_quiet_q + 9'd1 == cf_dropout_bits;
   assign fv_loss = !fv_restart && stat_lock == BS_LOCKED && ((fv_judge && fv_poor) || fv_dropout);
   assign fv_state_next = (fv_restart || fv_loss) ? BS_ACQUIRE :
       (stat_lock == BS_ACQUIRE && fv_judge && fv_good && !fv_dropout) ? BS_LOCKED : stat_lock;
@@ -124,7 +139,7 @@ module bs_formal_lock (
   always @* if (fv_first) assume (!rst_n);
 
   // The sampled configuration as bs_config gives it: code 7 read as 0, the Bi-phase flag from the
-  // code, a dropout of 1 to 256 mid events, changed only by the edge of a sampling edge's clock.
+  // code, a dropout of 1 to 256 events, changed only by the edge of a sampling edge's clock.
   always @(*) begin
     assume (cf_code != BS_CODE_RESERVED);
     assume (cf_biphase == (cf_code == BS_CODE_BIPHL || cf_code == BS_CODE_BIPHM ||
@@ -154,6 +169,7 @@ module bs_formal_lock (
       fv_win_boundary_q <= 8'd0;
       fv_win_mid_q      <= 8'd0;
       fv_quiet_q        <= 9'd0;
+      fv_mid_between_q  <= 1'b0;
       fv_state_q        <= BS_ACQUIRE;
       fv_loss_q         <= 1'b0;
       fv_flip_q         <= 1'b0;
@@ -165,7 +181,7 @@ module bs_formal_lock (
       fv_event_q        <= fv_loss || (fv_dropout && stat_lock == BS_ACQUIRE);
       fv_state_q        <= fv_state_next;
       fv_loss_q         <= fv_loss;
-      fv_flip_q         <= fv_judge && stat_lock == BS_ACQUIRE && fv_misaligned;
+      fv_flip_q         <= fv_flip_due;
       fv_lock_prev_q    <= stat_lock;
       fv_restart_prev_q <= restart;
       fv_losses_prev_q  <= stat_lock_losses;
@@ -187,7 +203,9 @@ module bs_formal_lock (
         fv_win_mid_q      <= fv_mid_q + {7'd0, lf_tr_mid};
       end
       if (fv_restart || lf_tr_valid || fv_dropout) fv_quiet_q <= 9'd0;
-      else if (fv_mid_counted) fv_quiet_q <= fv_quiet_q + 9'd1;
+      else if (fv_event_counted) fv_quiet_q <= fv_quiet_q + 9'd1;
+      if (fv_restart || lf_tr_valid || fv_dropout) fv_mid_between_q <= 1'b0;
+      else if (nc_mid) fv_mid_between_q <= 1'b1;
     end
   end
 
@@ -197,7 +215,8 @@ module bs_formal_lock (
       // ACQUIRE to LOCKED only at a judged window with the lock count (and the half proven);
       // LOCKED to ACQUIRE at a restart, a poor window or a dropout.
       a_state : assert (stat_lock == fv_state_q);
-      // One flip, in the clock after an acquiring window found the NCO half a bit off.
+      // One flip, in the clock after an acquiring window with the in-phase count for lock found
+      // the NCO half a bit off.
       a_flip : assert (lk_flip == fv_flip_q);
     end
     if (rst_n && fv_up_q) begin
@@ -277,18 +296,32 @@ module bs_formal_lock (
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_lead == fv_margin
       ) && stat_lock == BS_LOCKED);
-      // A dropout in lock at the D-th mid event, D of 2 or more.
+      // A dropout in lock at the D-th counted event, D of 2 or more.
       c_dropout_at_dth :
       cover ($past(
           fv_dropout && stat_lock == BS_LOCKED && cf_dropout_bits >= 9'd2
       ) && stat_lock == BS_ACQUIRE);
-      // A transition in the clock of the mid event that would have been the D-th: the count is
+      // A transition in the clock of the event that would have been the D-th: the count is
       // cleared, lock kept.
       c_transition_wins :
       cover ($past(
-          lf_tr_valid && nc_mid && !fv_restart && stat_lock == BS_LOCKED &&
+          lf_tr_valid && fv_counted_event && !fv_restart && stat_lock == BS_LOCKED &&
                    fv_quiet_q != 9'd0 && fv_quiet_q + 9'd1 == cf_dropout_bits
       ) && stat_lock == BS_LOCKED && fv_quiet_q == 9'd0);
+      // An acquiring window half a bit off, one in-phase transition short of the lock count: no
+      // flip, no lock.
+      c_off_unsettled_no_flip :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && fv_misaligned && !fv_dropout &&
+                   cf_lock_count != 8'd0 && fv_win_inphase_q == cf_lock_count - 8'd1
+      ) && !lk_flip && stat_lock == BS_ACQUIRE);
+      // A Bi-phase-L dropout in lock counted in wraps, D of 2 or more, with mid events between
+      // them that are not counted: the D-th wrap finds it on an edge without a mid event.
+      c_dropout_biphase_l_wraps :
+      cover ($past(
+          fv_dropout && cf_code == BS_CODE_BIPHL && !nc_mid && stat_lock == BS_LOCKED &&
+                   cf_dropout_bits >= 9'd2 && fv_mid_between_q
+      ) && stat_lock == BS_ACQUIRE);
     end
   end
 

@@ -1,15 +1,17 @@
 // bs_formal_nco.sv: formal harness for bs_nco from reset, every input free within what the other
 // units give it: the clamped increment, the frequency term inside its clamp, proportional steps of
-// at most 1/4 turn, flip requests at any clock. Proves the specification's "NCO and bit timing":
-// the phase equation with the flip rule, the wrap and mid events, the flip only at the second edge
-// after an event, never a wrap and a mid event on one edge, one mid event and one wrap per cell.
+// at most 1/4 turn, flip requests and acquisition restarts at any clock. Proves the specification's
+// "NCO and bit timing": the phase equation with the flip rule, the wrap and mid events, the flip
+// only at the second edge after an event, none that a restart dropped, never a wrap and a mid event
+// on one edge, one mid event and one wrap per cell.
 module bs_formal_nco (
     input wire        clk,
     input wire        rst_n,
     input wire [31:0] cf_inc,
     input wire [31:0] lf_freq,
     input wire [31:0] lf_pcorr,
-    input wire        lk_flip
+    input wire        lk_flip,
+    input wire        lk_restart
 );
   `include "bs_defs.vh"
 
@@ -18,15 +20,16 @@ module bs_formal_nco (
   wire        nc_mid;
 
   bs_nco u_nco (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cf_inc  (cf_inc),
-      .lf_freq (lf_freq),
-      .lf_pcorr(lf_pcorr),
-      .lk_flip (lk_flip),
-      .nc_phase(nc_phase),
-      .nc_wrap (nc_wrap),
-      .nc_mid  (nc_mid)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cf_inc    (cf_inc),
+      .lf_freq   (lf_freq),
+      .lf_pcorr  (lf_pcorr),
+      .lk_flip   (lk_flip),
+      .lk_restart(lk_restart),
+      .nc_phase  (nc_phase),
+      .nc_wrap   (nc_wrap),
+      .nc_mid    (nc_mid)
   );
 
   // Integer sums are taken 35 bits wide and signed: the phase and the step are below 2^32, the
@@ -39,7 +42,9 @@ module bs_formal_nco (
   // phase one clock after f. A wrap is an edge at which the sum carries out of 32 bits; a mid
   // event is the first edge of a cell at which the phase holds bit 31 set. A flip request waits
   // for the second edge after a wrap or mid event, taken only when the edge between was none and
-  // the step alone would neither wrap there nor first reach 2^31 in the cell.
+  // the step alone would neither wrap there nor first reach 2^31 in the cell. An acquisition
+  // restart (lk_restart high in the clock of a sampling edge) drops a flip not yet applied: the
+  // request of that clock and one still waiting.
   reg                fv_up_q;
   reg         [31:0] fv_phase_q;
   reg         [31:0] fv_step_q;
@@ -74,7 +79,7 @@ module bs_formal_nco (
   assign fv_plain_mid    = !fv_plain_wraps && !fv_half_seen_q && fv_plain_phase >= BS_HALF_TURN;
   // The flip rule: this edge is V + 2 when the last edge (V + 1) was no event and the one before
   // it (V) was one.
-  assign fv_request      = lk_flip || fv_pending_q;
+  assign fv_request      = (lk_flip || fv_pending_q) && !lk_restart;
   assign fv_second_after = fv_since_q == 2'd1;
   assign fv_flip         = fv_request && fv_second_after && !fv_plain_wraps && !fv_plain_mid;
   // The sum with the flip and the events of this edge.
@@ -92,6 +97,10 @@ module bs_formal_nco (
   reg         fv_wrapped_q;
   reg  [31:0] fv_out_plain_q;
   reg         fv_rule_q;
+  // The last edge was a sampling edge; no flip request has come since the last sampling edge
+  // (high from reset, none having come): a flip then would be one the restart dropped.
+  reg         fv_restart_prev_q;
+  reg         fv_stale_q;
 
   wire        fv_flipped;
 
@@ -102,6 +111,8 @@ module bs_formal_nco (
   reg  [ 1:0] fv_waited_q;
   reg         fv_late_q;
   reg         fv_event_seen_q;
+  // A request pending at a sampling edge that is the V + 2 the rule would have applied it at.
+  reg         fv_drop_due_q;
 
   wire [31:0] fv_freq_mag;
   wire [31:0] fv_pcorr_mag;
@@ -125,22 +136,25 @@ module bs_formal_nco (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_up_q         <= 1'b0;
-      fv_phase_q      <= 32'd0;
-      fv_step_q       <= BS_INC_MIN;
-      fv_pending_q    <= 1'b0;
-      fv_half_seen_q  <= 1'b0;
-      fv_since_q      <= 2'd3;
-      fv_wrap_q       <= 1'b0;
-      fv_mid_q        <= 1'b0;
-      fv_out_events_q <= 2'd0;
-      fv_mids_q       <= 2'd0;
-      fv_wrapped_q    <= 1'b0;
-      fv_out_plain_q  <= 32'd0;
-      fv_rule_q       <= 1'b0;
-      fv_waited_q     <= 2'd0;
-      fv_late_q       <= 1'b0;
-      fv_event_seen_q <= 1'b0;
+      fv_up_q           <= 1'b0;
+      fv_phase_q        <= 32'd0;
+      fv_step_q         <= BS_INC_MIN;
+      fv_pending_q      <= 1'b0;
+      fv_half_seen_q    <= 1'b0;
+      fv_since_q        <= 2'd3;
+      fv_wrap_q         <= 1'b0;
+      fv_mid_q          <= 1'b0;
+      fv_out_events_q   <= 2'd0;
+      fv_mids_q         <= 2'd0;
+      fv_wrapped_q      <= 1'b0;
+      fv_out_plain_q    <= 32'd0;
+      fv_rule_q         <= 1'b0;
+      fv_restart_prev_q <= 1'b0;
+      fv_stale_q        <= 1'b1;
+      fv_drop_due_q     <= 1'b0;
+      fv_waited_q       <= 2'd0;
+      fv_late_q         <= 1'b0;
+      fv_event_seen_q   <= 1'b0;
     end else begin
       fv_up_q <= 1'b1;
       fv_phase_q <= fv_phase_next;
@@ -158,7 +172,11 @@ module bs_formal_nco (
         fv_mids_q <= fv_mids_q + 2'd1;
       end
       fv_out_plain_q <= nc_phase + fv_step_q + lf_pcorr;
-      fv_rule_q      <= fv_flip;
+      fv_rule_q <= fv_flip;
+      fv_restart_prev_q <= lk_restart;
+      fv_stale_q <= lk_restart || (fv_stale_q && !lk_flip);
+      fv_drop_due_q <= lk_restart && fv_pending_q && fv_second_after && !fv_plain_wraps &&
+          !fv_plain_mid;
       if (fv_wrap || fv_mid) fv_event_seen_q <= 1'b1;
       // Kept through the edge that applies the flip, for the cover in the clock after it.
       if (fv_rule_q || !fv_request) begin
@@ -195,6 +213,10 @@ module bs_formal_nco (
       a_flip_first_half : assert (!(fv_flipped && fv_mids_q == 2'd0) || nc_mid);
       a_flip_second_half :
       assert (!(fv_flipped && fv_mids_q != 2'd0 && fv_out_plain_q[31]) || nc_wrap);
+      // An acquisition restart drops a flip not yet applied: none at the sampling edge, and none
+      // after it until a new request.
+      a_no_flip_at_restart : assert (!(fv_flipped && fv_restart_prev_q));
+      a_restart_drops_pending : assert (!(fv_flipped && fv_stale_q));
     end
     // Lemmas: the model's state held by the NCO's own registers (named by hierarchy), with the
     // output bookkeeping, so that the properties above are inductive for k-induction.
@@ -210,6 +232,8 @@ module bs_formal_nco (
       a_lemma_out_quiet2 : assert (fv_since_q != 2'd3 || !fv_out_events_q[1]);
       a_lemma_mids :
       assert (fv_mids_q == (nc_wrap ? 2'd1 : nc_mid ? 2'd0 : {1'b0, fv_half_seen_q}));
+      a_lemma_pending_fresh : assert (!(fv_pending_q && fv_stale_q));
+      a_lemma_restart_stale : assert (!fv_restart_prev_q || fv_stale_q);
     end
   end
 
@@ -226,6 +250,8 @@ module bs_formal_nco (
       // A request raised after its half cell's V + 2, held across the half cell to the next one.
       c_flip_waits_half_cell : cover (fv_flipped && fv_late_q);
       c_step_back_after_mid : cover (fv_half_seen_q && !nc_phase[31] && !nc_wrap);
+      // A pending flip dropped by a restart at the V + 2 that would have applied it: no flip.
+      c_restart_drops_pending : cover (fv_drop_due_q && !fv_flipped);
     end
   end
 

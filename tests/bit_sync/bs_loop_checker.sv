@@ -1,8 +1,8 @@
 // bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, written from the specification: the
 // filtered level and its transitions, the sampled configuration, the phase equation with the flip
-// rule and one mid event and one wrap per cell, the detector's classes, the proportional step,
-// the frequency term's update and clamp, lock only after a full window; the formal harnesses'
-// properties of these units (formal/bit_sync/) as concurrent SVA. Verilator builds only.
+// rule (a restart drops a flip not yet applied), one mid event and one wrap per cell, the detector's
+// classes, the proportional step, the frequency term's update and clamp, lock only after a full
+// window; the formal harnesses' properties of these units as concurrent SVA. Verilator builds only.
 
 // verilator coverage_off
 module bs_loop_checker (
@@ -226,8 +226,10 @@ module bs_loop_checker (
   // phase one clock after f. A wrap is an edge at which the sum carries out of 32 bits; a mid
   // event is the first edge of a cell at which the phase holds bit 31 set. A flip request waits
   // for the second edge after a wrap or mid event, taken only when the edge between was none and
-  // the step alone would neither wrap there nor first reach 2^31 in the cell. Sums are taken 35
-  // bits wide and signed (the proportional step is signed), so none overflows.
+  // the step alone would neither wrap there nor first reach 2^31 in the cell. An acquisition
+  // restart (lk_restart high in the clock of a sampling edge) drops a flip not yet applied: the
+  // request of that clock and one still waiting. Sums are taken 35 bits wide and signed (the
+  // proportional step is signed), so none overflows.
   localparam logic signed [34:0] TURN = 35'sh1_0000_0000;
   localparam logic signed [34:0] HALF = 35'sh0_8000_0000;
   localparam logic [31:0] HALF_TURN = 32'h8000_0000;
@@ -259,6 +261,9 @@ module bs_loop_checker (
   logic        [31:0] ck_out_plain;
   logic               ck_rule;
   logic               ck_flipped;
+  // No flip request since the last sampling edge (high from reset): a flip then would be one
+  // that a restart dropped.
+  logic               ck_flip_stale;
 
   always_comb begin
     // The unflipped sum and the events it alone would make.
@@ -271,7 +276,7 @@ module bs_loop_checker (
     ck_plain_mid   = !ck_plain_wraps && !ck_half_seen && ck_plain_phase >= HALF_TURN;
     // The flip rule: this edge is V + 2 when the last edge (V + 1) was no event and the one
     // before it (V) was one.
-    ck_request     = lk_flip || ck_pending;
+    ck_request     = (lk_flip || ck_pending) && !lk_restart;
     ck_flip        = ck_request && ck_since == 2'd1 && !ck_plain_wraps && !ck_plain_mid;
     // The sum with the flip and the events of this edge.
     ck_sum         = ck_plain_sum + (ck_flip ? HALF : 35'sd0);
@@ -293,6 +298,7 @@ module bs_loop_checker (
       ck_out_events <= 2'd0;
       ck_out_plain  <= 32'd0;
       ck_rule       <= 1'b0;
+      ck_flip_stale <= 1'b1;
     end else begin
       ck_phase <= ck_phase_next;
       ck_step <= cf_inc + lf_freq;
@@ -304,6 +310,7 @@ module bs_loop_checker (
       ck_out_events <= {ck_out_events[0], nc_wrap || nc_mid};
       ck_out_plain <= nc_phase + ck_step + lf_pcorr;
       ck_rule <= ck_flip;
+      ck_flip_stale <= lk_restart || (ck_flip_stale && !lk_flip);
     end
   end
 
@@ -331,6 +338,12 @@ module bs_loop_checker (
   a_flip_second_half :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped && ck_mids != 0 &&
                    ck_out_plain[31] |-> nc_wrap);
+  // An acquisition restart drops a flip not yet applied: none at the sampling edge, and none
+  // after it until a new request.
+  a_no_flip_at_restart :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped |-> !ck_restart_prev);
+  a_restart_drops_pending :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_flipped |-> !ck_flip_stale);
 
   // ---------------------------------------------------------------- phase detector, loop filter
   // e read in the li_edge clock, both shifts in the next, the phase step and the frequency update
