@@ -253,10 +253,10 @@ $(addprefix coverage/,$(BLOCKS)): coverage/%: $$(addprefix run/,$$(call cov_runs
 	    "$(firstword $(COVER_$*))" $$dats && [ -z "$$bad" ]
 
 # ---------------------------------------------------------------- formal
-# Each .sby has a prove task (abc pdr, unbounded) and a cover task (smtbmc); each .sby is one
-# job, recording its verdict. A task passes only with sby's PASS status; a failure, an undecided
-# or timed-out task, a missing status or a .sby without tasks fails the target. A bmc task would
-# pass only as bounded, and say so.
+# Each .sby has a prove task (unbounded: abc pdr, or k-induction with smtbmc) and a cover task
+# (smtbmc); each .sby is one job, recording its verdict. A task passes only with sby's PASS
+# status; a failure, an undecided or timed-out task, a missing status or a .sby without tasks
+# fails the target. A bmc task would pass only as bounded, and say so.
 formal: $(FORMAL_JOBS)
 	$(call not_run,formal,$(patsubst formal/%/,%,$(sort $(dir $(FORMAL_SBY)))),no formal/<block>/*.sby)
 	@test -n "$(FORMAL_JOBS)" || exit 0; bad=; \
