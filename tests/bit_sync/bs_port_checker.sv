@@ -43,14 +43,18 @@ module bs_port_checker (
 
   // ---------------------------------------------------------------- strobe interval
   // The strobe comes two edges after its wrap, so the interval from the strobe of the wrap W to
-  // that of the next wrap W' is the cell's length L. A cell is checked when its steps all come
-  // from one sampled increment: no sampling edge from W-1 to W' (the step register takes a new
-  // increment into the NCO from the second edge after its sampling edge, and the wrap residual
-  // at W is one step). lk_restart high in a clock makes that clock's ending edge a sampling edge;
-  // ck_restart_hist[n] is lk_restart n+1 clocks ago, so at a strobe [3] and [2] are the edges W-1
-  // and W of its wrap. The bound takes the configuration and the lock state of the cell's own
-  // clocks, two clocks behind the strobe: a sampling edge just after W' changes cf_* before it.
-  logic   [ 3:0] ck_restart_hist;
+  // that of the next wrap W' is the cell's length L. A cell is checked when its steps and its
+  // corrections all come from one sampled configuration: no sampling edge from W-2 to W'. The
+  // step register takes a new increment into the NCO from the second edge after its sampling
+  // edge, and the wrap residual at W is one step; a transition read in the clock that ends at a
+  // sampling edge is measured with the old code's error range and its correction lands two edges
+  // later, so one read at W-2 lands at W, the correction that starts the cell (one read at W-3
+  // lands at W-1, before the wrap: it moves W, not the residual). lk_restart high in a clock
+  // makes that clock's ending edge a sampling edge; ck_restart_hist[n] is lk_restart n+1 clocks
+  // ago, so at a strobe [4], [3] and [2] are the edges W-2, W-1 and W of its wrap. The bound
+  // takes the configuration and the lock state of the cell's own clocks, two clocks behind the
+  // strobe: a sampling edge just after W' changes cf_* before it.
+  logic   [ 4:0] ck_restart_hist;
   logic   [31:0] ck_inc_hist     [2];
   logic   [ 3:0] ck_kp_hist      [2];
   logic   [ 1:0] ck_biphase_hist;
@@ -68,7 +72,8 @@ module bs_port_checker (
   // at the wrap that starts it) at s_max, the longest K back at s_min, each to one clock of
   // rounding: floor((2^32 - (K+1) P) / s_max) - 1 <= L <= floor((2^32 + K P) / s_min) + 1. A
   // Bi-phase cell with an unlocked clock may be cut by a half-bit flip: 2^31 in place of 2^32 in
-  // the least. A least below 1 is no bound.
+  // the least. No other cell can be: a flip is requested only while acquiring a Bi-phase code,
+  // and an acquisition restart drops one not yet applied. A least below 1 is no bound.
   longint        ck_inc_cell;
   longint        ck_step_min;
   longint        ck_step_max;
@@ -95,7 +100,7 @@ module bs_port_checker (
       ck_rise_seen    <= 1'b0;
       ck_strobes      <= 0;
       ck_clk_prev     <= 1'b0;
-      ck_restart_hist <= 4'd0;
+      ck_restart_hist <= 5'd0;
       ck_inc_hist[0]  <= 32'd0;
       ck_inc_hist[1]  <= 32'd0;
       ck_kp_hist[0]   <= 4'd0;
@@ -114,7 +119,7 @@ module bs_port_checker (
       end else if (out_strobe) begin
         ck_strobes <= ck_strobes + 1;
       end
-      ck_restart_hist <= {ck_restart_hist[2:0], lk_restart};
+      ck_restart_hist <= {ck_restart_hist[3:0], lk_restart};
       ck_inc_hist[0]  <= cf_inc;
       ck_inc_hist[1]  <= ck_inc_hist[0];
       ck_kp_hist[0]   <= cf_kp_shift;
@@ -123,10 +128,10 @@ module bs_port_checker (
       ck_lock_hist    <= {ck_lock_hist[0], stat_lock};
       if (out_strobe) begin
         // The next cell starts at this strobe's wrap W: its clocks from W on, its sampling
-        // edges from W-1 on.
+        // edges from W-2 on.
         ck_strobe_seen <= 1'b1;
         ck_interval    <= 64'd1;
-        ck_restarted   <= ck_restart_hist[3] || ck_restart_hist[2];
+        ck_restarted   <= ck_restart_hist[4] || ck_restart_hist[3] || ck_restart_hist[2];
         ck_unlocked    <= !ck_lock_hist[1];
       end else begin
         ck_interval  <= ck_interval + 64'd1;
@@ -223,9 +228,11 @@ module bs_port_checker (
   logic        [7:0] ck_other;
   logic signed [8:0] ck_lead;
   logic signed [8:0] ck_margin;
+  logic              ck_settled;
   logic              ck_good;
   logic              ck_misaligned;
   logic              ck_poor;
+  logic              ck_counted_event;
   logic              ck_dropout;
   logic              ck_loss;
   logic              ck_state_next;
@@ -245,13 +252,20 @@ module bs_port_checker (
     // nor loss.
     ck_lead = $signed({1'b0, ck_always}) - $signed({1'b0, ck_other});
     ck_margin = $signed(9'd4 << cf_lock_window);
-    ck_good = ck_win_inphase >= cf_lock_count && (!cf_biphase || ck_lead >= ck_margin);
+    // A settled loop: the in-phase count for lock. Only such a window may ask for a flip (while
+    // the loop pulls in, transitions near the quarter-bit border are classed either way).
+    ck_settled = ck_win_inphase >= cf_lock_count;
+    ck_good = ck_settled && (!cf_biphase || ck_lead >= ck_margin);
     ck_misaligned = cf_biphase && ck_lead <= -ck_margin;
     ck_poor = ck_win_inphase < cf_unlock_count || ck_misaligned;
-    // Dropout: D mid events with no transition between them. A transition (lf_tr_valid, the
-    // clock before E+5) clears the count at the edge where a mid event in the same clock would be
-    // counted, and that mid event is not; the D-th counted mid event finds the dropout.
-    ck_dropout = !ck_acq_restart && nc_mid && !lf_tr_valid && ck_quiet + 9'd1 >= cf_dropout_bits;
+    // Dropout: D counted events with no transition between them. The counted event lies half a
+    // bit from the code's transitions in lock: the wrap for Bi-phase-L (a transition at every
+    // mid-cell), the mid event for every other code. A transition (lf_tr_valid, the clock before
+    // E+5) clears the count at the edge where an event of the same clock would be counted, and
+    // that event is not; the D-th counted event finds the dropout.
+    ck_counted_event = (cf_code == CODE_BIPHL) ? nc_wrap : nc_mid;
+    ck_dropout = !ck_acq_restart && ck_counted_event && !lf_tr_valid &&
+        ck_quiet + 9'd1 >= cf_dropout_bits;
     ck_loss = !ck_acq_restart && stat_lock == LOCKED && ((ck_judge && ck_poor) || ck_dropout);
     ck_state_next  = (ck_acq_restart || ck_loss) ? ACQUIRE :
         (stat_lock == ACQUIRE && ck_judge && ck_good && !ck_dropout) ? LOCKED : stat_lock;
@@ -278,7 +292,7 @@ module bs_port_checker (
       ck_event     <= ck_loss || (ck_dropout && stat_lock == ACQUIRE);
       ck_state     <= ck_state_next;
       ck_loss_prev <= ck_loss;
-      ck_flip_exp  <= ck_judge && stat_lock == ACQUIRE && ck_misaligned;
+      ck_flip_exp  <= ck_judge && stat_lock == ACQUIRE && ck_settled && ck_misaligned;
       ck_ended     <= ck_last;
       if (ck_acq_restart || ck_last) begin
         ck_seen     <= 8'd0;
@@ -297,7 +311,7 @@ module bs_port_checker (
         ck_win_mid      <= ck_mid + {7'd0, lf_tr_mid};
       end
       if (ck_acq_restart || lf_tr_valid || ck_dropout) ck_quiet <= 9'd0;
-      else if (nc_mid) ck_quiet <= ck_quiet + 9'd1;
+      else if (ck_counted_event) ck_quiet <= ck_quiet + 9'd1;
     end
   end
 
@@ -307,7 +321,8 @@ module bs_port_checker (
   // ACQUIRE at a restart, a poor window or a dropout.
   a_lock_state :
   assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock == ck_state);
-  // One flip, in the clock after an acquiring window found the NCO half a bit off.
+  // One flip, in the clock after an acquiring window with the in-phase count for lock found the
+  // NCO half a bit off.
   a_flip :
   assert property (@(posedge clk) disable iff (!rs_rst_n) lk_flip == ck_flip_exp);
   a_restart_drops_lock :
