@@ -518,7 +518,9 @@ Job model
 * A job becomes active at the edge where the previous job finishes (its last
   write grant, or its done for a job with no transfer). The mode is latched
   then and held until the job's done, so a mode change takes effect between
-  jobs.
+  jobs. A descriptor accepted at the edge where the active job finishes
+  becomes active at that edge; a job without transfer finishes at the edge
+  after its activation.
 * Source and destination addresses advance by one per word and wrap modulo
   2^ADDR_W.
 * Checks at activation:
