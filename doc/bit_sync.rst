@@ -158,8 +158,9 @@ field                  legal                                       out of range
                                                                    31
 ``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
 ``cfg_lock_count``     0 to W (0: lock at the first window end)    above W: never locks
-``cfg_unlock_count``   0 to W (0: never lost by a window)          above W: lost at every
-                                                                   window end
+``cfg_unlock_count``   0 to W; 0: never lost by the in-phase       above W: lost at every
+                       count (Bi-phase half a bit off, a lead of   window end
+                       at most -W/4, still loses lock)
 ``cfg_dropout_bits``   1 to 255, 0 = 256; must exceed the longest  (none)
                        run without a transition to be carried
 =====================  ==========================================  ==========================
@@ -206,11 +207,13 @@ boundary, 2^31 the middle. Each clock
 
 ::
 
-   phase(k+1) = (phase(k) + inc + f(k) + p(k) + flip(k) x 2^31) mod 2^32
+   phase(k+1) = (phase(k) + step(k) + p(k) + flip(k) x 2^31) mod 2^32
+   step(k+1)  = inc(k) + f(k)                       (2^13 after reset)
 
-with ``inc`` the clamped increment, ``f`` the frequency term, ``p`` the
-proportional correction (nonzero in one clock per transition) and ``flip`` the
-half-bit flip of `Bi-phase half-bit ambiguity`_.
+with ``step`` the NCO's step register, ``inc`` the clamped increment, ``f``
+the frequency term, ``p`` the proportional correction (nonzero in one clock
+per transition) and ``flip`` the half-bit flip of `Bi-phase half-bit
+ambiguity`_.
 
 * A *wrap* is an edge at which the sum carries out of 32 bits: the cell ends.
   The sample of the clock before the edge is the cell's last.
@@ -287,6 +290,12 @@ clocks after the transition's), ``f`` is updated at the same edge and reaches
 the NCO's step one clock later. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
 m = ``inc >> 6``: the capture range is +-1/64 = +-1.5625 % of the programmed
 rate (the targets need +-1 %).
+At a sampling edge the frequency update of a transition already in the
+pipeline may be lost or made after the clear; its phase step is applied. With
+``X`` the sampling edge and ``E`` the transition's capture edge (`Line
+input`_): for E = X-6 and X-5 the update is lost; for E = X-4 it is made at
+X+2, after the clear, with the integral shift of the configuration before
+``X`` (the shift follows each sample by one clock).
 The integral shift gets ``L`` added so that the integral gain is the same
 fraction of the bit rate at every rate: ``f`` is added in every clock, i.e.
 N = 2^32/inc times per bit, so per bit its effect is
@@ -437,7 +446,8 @@ The differential codes do not depend on the line's polarity. RNRZ-L:
 ``l(n) XOR stage14 XOR stage15``; it restarts with every acquisition restart
 and, being self-synchronizing, gives correct bits from the 16th cell after a
 restart or a decision error on. The level history ``l(n-1)`` is kept across
-restarts, whatever the code.
+restarts, whatever the code; after a restart that changes the code between
+the NRZ codes and Bi-phase, the first bits, up to three, are undefined.
 
 Lock detection
 ==============
@@ -462,7 +472,11 @@ Lock detection
 * A *window* is W transitions (``li_edge`` clocks), counted from each
   acquisition restart and from the previous window's end. Its *in-phase
   count* is the number of them in phase (`Phase detector`_). The window ends
-  at its W-th transition and is judged in the clock after.
+  at its W-th transition and is judged in the clock after: with ``E`` the
+  capture edge of the W-th transition (`Line input`_), ``stat_lock`` and
+  ``stat_lock_losses`` change at ``E+6`` and a half-bit flip is requested at
+  ``E+6`` and applied by the flip rule from ``E+7``; a transition whose
+  ``E+5`` is a sampling edge is not counted in the new window.
 * *Dropout*: D = ``cfg_dropout_bits`` counted events (0: 256) with no
   transition between them. The counted event is the one that lies half a bit
   from the code's transitions in lock: the mid event for the NRZ codes and
@@ -621,7 +635,7 @@ test                    what it does
                         8 and 50 clocks per bit
 ``bs_dropout``          line held for longer than the dropout: ``stat_lock`` falls, the loss is
                         counted, lock again within 256 bit times of the line's restart, in every
-                        code; a run shorter than the dropout keeps lock
+                        code; a run of 100 bits (dropout 128) keeps lock
 ``bs_ambiguity``        Bi-phase-L/M/S started at every quarter bit of initial phase: lock on
                         the right half, every bit after lock; Bi-phase-L from an all-ones
                         prefix (and -M from all ones, -S from all zeros) into random data: no
