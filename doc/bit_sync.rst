@@ -157,12 +157,14 @@ field                  legal                                       out of range
 ``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4)  effective shift capped at
                                                                    31
 ``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
-``cfg_lock_count``     0 to W (0: lock at the first window end)    above W: never locks
+``cfg_lock_count``     0 to W (0: lock at the first window end,    above W: never locks
+                       for Bi-phase with the half proven)
 ``cfg_unlock_count``   0 to W; 0: never lost by the in-phase       above W: lost at every
                        count (Bi-phase half a bit off, a lead of   window end
                        at most -W/4, still loses lock)
 ``cfg_dropout_bits``   1 to 255, 0 = 256; must exceed the longest  (none)
-                       run without a transition to be carried
+                       run without a transition to be carried (1:
+                       every cell without one is a dropout)
 =====================  ==========================================  ==========================
 
 Defaults, used by the test plan unless a test says otherwise: ``cfg_kp_shift``
@@ -447,7 +449,9 @@ The differential codes do not depend on the line's polarity. RNRZ-L:
 and, being self-synchronizing, gives correct bits from the 16th cell after a
 restart or a decision error on. The level history ``l(n-1)`` is kept across
 restarts, whatever the code; after a restart that changes the code between
-the NRZ codes and Bi-phase, the first bits, up to three, are undefined.
+the NRZ codes and Bi-phase, the first bits, up to three, are undefined (from
+Bi-phase to RNRZ-L the derandomizer takes the first, undefined, level into
+its stages, so its bits are correct from the 17th cell).
 
 Lock detection
 ==============
@@ -476,7 +480,9 @@ Lock detection
   capture edge of the W-th transition (`Line input`_), ``stat_lock`` and
   ``stat_lock_losses`` change at ``E+6`` and a half-bit flip is requested at
   ``E+6`` and applied by the flip rule from ``E+7``; a transition whose
-  ``E+5`` is a sampling edge is not counted in the new window.
+  ``E+5`` is a sampling edge is not counted in the new window, and one whose
+  ``E+4`` is a sampling edge is counted in it, classed with the configuration
+  before that edge.
 * *Dropout*: D = ``cfg_dropout_bits`` counted events (0: 256) with no
   transition between them. The counted event is the one that lies half a bit
   from the code's transitions in lock: the mid event for the NRZ codes and
@@ -716,9 +722,13 @@ and dropout count, ``stat_lock_losses`` once per loss and saturating.
 
 The strobe interval is a cell's length L in clocks, checked for every cell
 whose steps all come from one sampled increment, that is every cell that
-starts at a wrap at least two edges after the last sampling edge (the step
+starts at a wrap at least three edges after the last sampling edge (the step
 register takes a new increment into the NCO from the second edge after its
-sampling edge, and the wrap residual of a cell is one step). With s_min and
+sampling edge, and the wrap residual of a cell is one step; a transition read
+in the clock that ends at a sampling edge is measured with the old code's
+error range and corrects ``phase`` two edges later, so after a sampling edge
+two edges before its wrap a Bi-phase cell can start with an NRZ correction of
+2^31 >> kp). With s_min and
 s_max the least and most step (inc -+ (inc >> 6), the clamp), P the largest
 proportional step (2^31 >> kp for the NRZ codes, 2^30 >> kp for Bi-phase, plus
 one unit of the ``~e`` bias) and K the most corrections in one cell (two for
@@ -818,14 +828,20 @@ widths are the design's own.
      - ``bs_lock``
      - sampling edges (restart, first edge after reset, edge after a loss or a dropout while
        acquiring); lock state against the harness's windows (W transitions, judged the clock
-       after), lock and unlock counts at their edges, the Bi-phase half proven, dropout (it
-       overrides a lock judged at the same edge); one flip per misaligned acquiring window;
-       restart drops lock at once and counts no loss; ``stat_lock_losses`` +1 per loss,
-       saturating, never down
+       after), lock and unlock counts at their edges, the Bi-phase lead (half proven at W/4,
+       half a bit off at -W/4, unproven between); the dropout in counted events (wraps for
+       Bi-phase-L, mid events for every other code; a transition in the event's clock wins; it
+       overrides a lock judged at the same edge); one flip per acquiring window half a bit off
+       with the in-phase count for lock; restart drops lock at once and counts no loss;
+       ``stat_lock_losses`` +1 per loss, saturating, never down
      - lock, lock in Bi-phase, lock at the lock count, flip, loss by window, loss by dropout,
        dropout while acquiring, a dropout at the edge of a window that would lock, restart in
-       lock
-     - configuration held between sampling edges, code not 7, dropout 1 to 256
+       lock, half unproven (no lock, no flip), lock at a lead of exactly W/4, dropout at the
+       D-th event, a transition winning over the D-th event, a window half a bit off without
+       the in-phase count (no flip), a Bi-phase-L dropout counted in wraps
+     - configuration held between sampling edges, code not 7, dropout 1 to 256; transitions,
+       wraps and mid events free; prove by k-induction on lemmas that tie the harness's counts
+       to the detector's registers
    * - ``bs_formal_filter``
      - ``bs_config``, ``bs_loop_filter``
      - error and in-phase and mid classes of each transition; ``p = -(e >>> kp)`` two clocks
@@ -837,11 +853,18 @@ widths are the design's own.
        frequency group by k-induction
    * - ``bs_formal_nco``
      - ``bs_nco``
-     - the phase equation with its flip rule (a flip waits out a wrap edge and the mid-event
-       edge); wrap and mid events; never both on one edge; one mid event per cell
-     - wrap after mid, flip making the mid event, flip making a wrap, flip waiting a clock
-       (at a wrap and at the mid crossing), step back below 2^31 after the mid event
-     - inc 2^13 .. 2^29, ``|f| <= inc/64``, ``|p| <= 2^30``, no flips in consecutive clocks
+     - the phase equation with the step register and the flip rule (a flip only at the second
+       edge after a wrap or mid event, the edge between no event, the edge itself none the
+       step alone would make; from the first half the mid event, from the second a wrap, two
+       edges after the event before it; an acquisition restart drops a flip not yet applied:
+       none at a sampling edge, none after it until requested again); wrap and mid events;
+       never both on one edge; one mid event per cell
+     - wrap after mid, flip two edges after a wrap (making the mid event), flip two edges
+       after a mid event (making a wrap), flip held at an edge that would wrap and at one that
+       would first reach 2^31, a request held across a half cell, step back below 2^31 after
+       the mid event, a pending flip dropped by a restart at its V+2
+     - inc 2^13 .. 2^29, ``|f| <= inc/64``, ``|p| <= 2^30``; flip requests and ``lk_restart``
+       free, a request while another waits taken as the same flip; prove by k-induction
    * - ``bs_formal_outputs``
      - ``bs_integrate``, ``bs_decoder``, ``wp_derandomizer``
      - ``out_strobe`` two edges after each wrap; ``out_bit`` only with it; ``out_data`` =
