@@ -1,8 +1,8 @@
 // tb_pcm_bit_sync.sv: self-checking top-level testbench of pcm_bit_sync; +test=<bs_ test>,
-// +seed=<n>. The line generator codes its own random or set data in its own time base (1 unit =
-// 1 ps, asynchronous to clk); the scoreboard aligns the output bits to the generated data once per
-// lock and checks every bit; each test measures its targets (PERF lines). Names no signal inside
-// the design but the top level's lk_flip, which bs_ambiguity_stray's no-flip check reads.
+// +seed=<n>. The line generator codes its own data in its own time base (1 ps units, asynchronous
+// to clk); the scoreboard aligns the output bits to it once per lock and checks every bit; each
+// test measures its targets (PERF lines). Inside the design it reads only the top level's lk_flip
+// (the flip request), which bs_ambiguity_stray counts and bs_restart and bs_flip_edges time.
 // verilator coverage_off
 module tb_pcm_bit_sync;
   // Real arithmetic on integer settings and delays that may come out zero are intended.
@@ -184,6 +184,20 @@ module tb_pcm_bit_sync;
   reg            fl_on;
   integer        fl_lock_clocks;
   integer        fl_flips;
+  // Regenerated clock after a restart (bs_restart): each out_clk phase in clocks between the edges
+  // that set its two changes, from the outputs before each edge. A change is set two edges after
+  // its cell event ("Outputs and timing"); a flip makes its event two edges after the event before
+  // it ("NCO and bit timing"), so a phase of 2 clocks or less that closes at an event at or after
+  // the restart's edge is a flip applied in the new acquisition.
+  reg            rp_on;
+  integer        rp_edge;  // clk edges since time 0
+  integer        rp_restart_edge;  // the edge at which restart was high
+  integer        rp_change_edge;  // the edge whose outputs first showed the last out_clk change
+  reg            rp_clk_prev;
+  integer        rp_phases;  // phases closed by a change set at or after the restart's edge
+  integer        rp_min_phase;
+  integer        rp_flips;  // phases of 2 clocks or less closed at an event from the restart on
+  integer        rp_print_left;
 
   function [31:0] tb_next(input [31:0] state);
     reg [31:0] value;
@@ -423,6 +437,32 @@ module tb_pcm_bit_sync;
         tm_last = best;
       end
     end
+  end
+
+  always @(posedge clk) begin : restart_phase_monitor
+    integer length;
+    rp_edge = rp_edge + 1;
+    if (!rst_n) begin
+      rp_change_edge = -1;
+    end else if (out_clk != rp_clk_prev) begin
+      // Set at the edge before this one, two edges after its cell event.
+      length = rp_edge - rp_change_edge;
+      if (rp_on && rp_change_edge >= 0 && rp_edge - 1 >= rp_restart_edge) begin
+        rp_phases = rp_phases + 1;
+        if (length < rp_min_phase) rp_min_phase = length;
+        if (length <= 2 && rp_edge - 3 >= rp_restart_edge) begin
+          rp_flips = rp_flips + 1;
+          if (rp_print_left > 0) begin
+            rp_print_left = rp_print_left - 1;
+            $display(
+                "INFO: cycle %0d: out_clk %s for %0d clock(s), closed by the event at edge %0d, restart at edge %0d",
+                tb_cycle, out_clk ? "low" : "high", length, rp_edge - 3, rp_restart_edge);
+          end
+        end
+      end
+      rp_change_edge = rp_edge;
+    end
+    rp_clk_prev = out_clk;
   end
 
   always @(posedge clk) begin : flip_monitor
@@ -920,8 +960,121 @@ module tb_pcm_bit_sync;
     end
   endtask
 
+  // A restart next to a half-bit flip request: Bi-phase-L acquisitions at 16 to 32 clocks a bit
+  // (the line within +-1 %, no jitter), each from a restart with the line started at a random
+  // phase, until one asks for a flip (the top level's lk_flip; an acquisition that locks without
+  // one is followed by another). restart is then high for the edge at which the NCO takes the
+  // request, or for the first, second or third edge after it (in turn), with NRZ-L at inc 2^29 (8
+  // clocks a bit) on the ports. An acquisition restart drops a flip not yet applied ("NCO and bit
+  // timing"): from the restart's edge on, every out_clk phase at least 2 clocks and none that a
+  // flip makes (2 clocks or less, closed at an event from the restart's edge on; at f_clk/8 a
+  // phase without a flip is at least 3, "Outputs and timing"). The Bi-phase-L cell in progress
+  // ends, then an NRZ-L line at 8 clocks a bit (+-1 %) locks within 256 bit times of its first
+  // bit and every bit is checked. Flips and short phases are counted over every case first.
+  localparam integer RESTART_FLIP_DELAYS = 4;
+
+  task automatic restart_next_to_flip();
+    integer cases;
+    integer index;
+    integer delay;
+    integer attempts;
+    integer unrequested;
+    integer flipped_cases;
+    integer short_cases;
+    integer flips_before;
+    integer min_before;
+    integer requested;
+    integer by_delay      [0:RESTART_FLIP_DELAYS-1];
+    real    clocks;
+    real    deadline_ps;
+    real    lock_worst;
+    cases         = (LONG_RUN != 0) ? 800 : 120;
+    attempts      = 0;
+    unrequested   = 0;
+    flipped_cases = 0;
+    short_cases   = 0;
+    lock_worst    = 0.0;
+    rp_phases     = 0;
+    rp_min_phase  = 1000000;
+    rp_flips      = 0;
+    rp_print_left = 16;
+    for (delay = 0; delay < RESTART_FLIP_DELAYS; delay = delay + 1) by_delay[delay] = 0;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus runs 120 restarts next to a flip request, Verilator 800; the rest left out for time"
+      );
+    for (index = 0; index < cases && !tb_finished; index = index + 1) begin
+      delay     = index % RESTART_FLIP_DELAYS;
+      clocks    = 16.0 + 16.0 * tb_uniform(0);
+      requested = 0;
+      while (requested == 0 && !tb_finished) begin
+        u_sb.sb_stop();
+        line_stop();
+        @(negedge clk);
+        cfg_line_code = CODE_BIPHL;
+        tb_inc        = inc_of_clocks(clocks);
+        cfg_nco_inc   = tb_inc;
+        restart       = 1'b1;
+        @(negedge clk);
+        restart = 1'b0;
+        line_set(CODE_BIPHL, (2.0 * tb_uniform(0) - 1.0) * 0.01, 0.0, 0);
+        repeat (tb_below($rtoi(clocks))) @(negedge clk);
+        line_start();
+        attempts    = attempts + 1;
+        deadline_ps = tb_first_ps + $itor(LOCK_LIMIT + 1) * tb_bit_ps;
+        // lk_flip is seen here between the edge that sets it and the edge at which the NCO
+        // takes it.
+        while (u_dut.lk_flip !== 1'b1 && !stat_lock && $realtime < deadline_ps && !tb_finished)
+        @(negedge clk);
+        if (u_dut.lk_flip === 1'b1) begin
+          requested = 1;
+        end else if (stat_lock) begin
+          unrequested = unrequested + 1;
+        end else begin
+          $display(
+              "ERROR: Bi-phase-L at %0.2f clocks per bit: no lock and no flip request within %0d bit times",
+              clocks, LOCK_LIMIT);
+          tb_fail("no_lock");
+        end
+      end
+      repeat (delay) @(negedge clk);
+      cfg_line_code   = CODE_NRZL;
+      cfg_nco_inc     = 32'h2000_0000;
+      flips_before    = rp_flips;
+      min_before      = rp_min_phase;
+      rp_min_phase    = 1000000;
+      rp_restart_edge = rp_edge + 1;
+      rp_on           = 1'b1;
+      restart         = 1'b1;
+      @(negedge clk);
+      restart = 1'b0;
+      line_stop();
+      tb_inc = 32'h2000_0000;
+      line_set(CODE_NRZL, (2.0 * tb_uniform(0) - 1.0) * 0.01, 0.0, 0);
+      u_sb.sb_clear();
+      u_sb.sb_arm(SETTLE_BITS);
+      line_start();
+      wait_lock(LOCK_LIMIT, "NRZ-L at 2^29 after a restart next to a flip request");
+      run_bits(SETTLE_BITS + 32 + 32);
+      check_clean("NRZ-L at 2^29 after a restart next to a flip request");
+      rp_on = 1'b0;
+      if (rp_flips != flips_before) begin
+        flipped_cases   = flipped_cases + 1;
+        by_delay[delay] = by_delay[delay] + 1;
+      end
+      if (rp_min_phase < 2) short_cases = short_cases + 1;
+      if (rp_min_phase > min_before) rp_min_phase = min_before;
+      if (tb_lock_bits > lock_worst) lock_worst = tb_lock_bits;
+    end
+    $display(
+        "PERF bs_restart next_to_flip cases=%0d acquisitions=%0d without_request=%0d cases_with_a_flip_after_restart=%0d (delay 0: %0d, 1: %0d, 2: %0d, 3: %0d) cases_with_a_phase_below_2=%0d flip_phases=%0d phases=%0d min_phase=%0d (limit 2) worst_lock_bits=%0.1f (limit %0d)",
+        cases, attempts, unrequested, flipped_cases, by_delay[0], by_delay[1], by_delay[2],
+        by_delay[3], short_cases, rp_flips, rp_phases, rp_min_phase, lock_worst, LOCK_LIMIT);
+    if (flipped_cases != 0 || short_cases != 0) tb_fail("flip_after_restart");
+  endtask
+
   // Restart in lock and while acquiring: lock drops at once, no loss counted, the new
-  // configuration taken; restart held: no lock.
+  // configuration taken; restart held: no lock; a restart next to a half-bit flip request.
   task automatic run_bs_restart();
     integer i;
     lock_and_check(CODE_NRZL, inc_of_clocks(10.0), CODE_NRZL, 0.0, 0.0, 0, 200, "before restart");
@@ -977,6 +1130,7 @@ module tb_pcm_bit_sync;
     wait_lock(LOCK_LIMIT, "after restart held");
     run_bits(200);
     check_clean("after restart held");
+    restart_next_to_flip();
   endtask
 
   // Asynchronous reset while locked and mid-cell: outputs 0 at once, acquisition again after.
@@ -1488,6 +1642,7 @@ module tb_pcm_bit_sync;
   // time: no loss, every bit. Then runs of 65, the opening transition on time or 1/16 to 1/8 bit
   // late: each a loss, 64 to 65 bit times after the opening transition (the 65th mid event is half
   // a bit before the closing one), and lock again within 256 bit times of the data after the run.
+  // Then dropout 2 on random Bi-phase data with jitter (dropout_margin_biphase): no loss, every bit.
   localparam integer MARGIN_DROPOUT = 65;
   localparam integer MARGIN_SHORT_RUNS = 72;
   localparam integer MARGIN_LONG_RUNS = 8;
@@ -1507,6 +1662,88 @@ module tb_pcm_bit_sync;
     repeat (clocks_after) @(posedge clk);
   endtask
 
+  // Dropout 2 on random Bi-phase data: Bi-phase-L, -M and -S at 16 clocks a bit (+1 %) and at 32
+  // (-1 %), +-1/8 bit of edge jitter. In lock a run between transitions is at most one bit and
+  // holds one counted event, the one half a bit from the code's transitions (the wrap for
+  // Bi-phase-L, whose transitions sit on every mid-cell; the mid event for -M and -S): no loss of
+  // lock, every bit, over the given bit times after lock ("Lock detection"). A loss restarts the
+  // scoreboard at the next lock, so that every figure is measured to the end; the verdict is the
+  // caller's.
+  localparam integer MARGIN_BIPHASE_DROPOUT = 2;
+
+  task automatic dropout_margin_biphase(input integer bits, output integer failed);
+    integer code;
+    integer step;
+    integer target;
+    integer losses_before;
+    integer checked;
+    integer errors;
+    integer slips;
+    integer drops;
+    integer align_fails;
+    integer rearms;
+    integer lag;
+    integer bad;
+    real    clocks;
+    real    offset;
+    failed = 0;
+    for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
+      for (step = 0; step < 2; step = step + 1) begin
+        clocks = (step == 0) ? 16.0 : 32.0;
+        offset = (step == 0) ? 0.01 : -0.01;
+        case_begin(code, inc_of_clocks(clocks), code, offset, 0.125, 0);
+        u_sb.sb_stop();
+        cfg_dropout_bits = MARGIN_BIPHASE_DROPOUT[7:0];
+        @(negedge clk);
+        restart = 1'b1;
+        @(negedge clk);
+        restart = 1'b0;
+        u_sb.sb_clear();
+        u_sb.sb_arm(SETTLE_BITS);
+        tb_first_ps = $realtime;
+        wait_lock(LOCK_LIMIT, "dropout 2, Bi-phase");
+        losses_before = stat_lock_losses;
+        checked       = 0;
+        errors        = 0;
+        slips         = 0;
+        drops         = 0;
+        align_fails   = 0;
+        rearms        = 0;
+        target        = exp_count + bits;
+        while (exp_count < target && !tb_finished) begin
+          run_bits((target - exp_count < 1000) ? target - exp_count : 1000);
+          if (u_sb.sb_lock_drops != 0 || u_sb.sb_state == 0) begin
+            checked     = checked + u_sb.sb_checked;
+            errors      = errors + u_sb.sb_errors;
+            slips       = slips + u_sb.sb_slips;
+            drops       = drops + u_sb.sb_lock_drops;
+            align_fails = align_fails + u_sb.sb_align_fails;
+            rearms      = rearms + 1;
+            u_sb.sb_clear();
+            u_sb.sb_arm(SETTLE_BITS);
+          end
+        end
+        @(posedge clk);
+        lag = exp_count - (u_sb.sb_rx_count + u_sb.sb_offset);
+        checked = checked + u_sb.sb_checked;
+        errors = errors + u_sb.sb_errors;
+        slips = slips + u_sb.sb_slips;
+        drops = drops + u_sb.sb_lock_drops;
+        align_fails = align_fails + u_sb.sb_align_fails;
+        bad = (stat_lock_losses != losses_before || !stat_lock || errors != 0 || slips != 0 ||
+               drops != 0 || align_fails != 0 || u_sb.sb_state != 4 || lag < 0 ||
+               lag > LAG_LIMIT) ? 1 : 0;
+        tb_total_checked = tb_total_checked + checked;
+        $display(
+            "PERF bs_dropout_margin code=%0d %s clocks_per_bit=%0.2f offset=%0.1f%% jitter=0.125 dropout=%0d lock_bits=%0.1f (limit %0d) bit_times_after_lock=%0d losses=%0d checked=%0d errors=%0d slips=%0d lock_drops=%0d align_fails=%0d scoreboard_restarts=%0d failed=%0d",
+            code, code_name(code), clocks, offset * 100.0, MARGIN_BIPHASE_DROPOUT, tb_lock_bits,
+            LOCK_LIMIT, bits, stat_lock_losses - losses_before, checked, errors, slips, drops,
+            align_fails, rearms, bad);
+        failed = failed + bad;
+      end
+    end
+  endtask
+
   task automatic run_bs_dropout_margin();
     integer pick;
     integer code;
@@ -1523,6 +1760,7 @@ module tb_pcm_bit_sync;
     integer falls_start;
     integer short_failed;
     integer long_failed;
+    integer biphase_failed;
     real    shift;
     real    shift_min;
     real    shift_max;
@@ -1661,26 +1899,44 @@ module tb_pcm_bit_sync;
           lock_worst, lock_total / $itor(MARGIN_LONG_RUNS), LOCK_LIMIT, long_bad);
       long_failed = long_failed + long_bad;
     end
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus runs 5,000 bit times after lock per Bi-phase code and rate at dropout 2, Verilator 20,000; the rest left out for time"
+      );
+    dropout_margin_biphase((LONG_RUN != 0) ? 20000 : 5000, biphase_failed);
     if (short_failed != 0) tb_fail("lock_lost_in_run_of_dropout_less_one");
     if (long_failed != 0) tb_fail("run_of_dropout_not_lost");
+    if (biphase_failed != 0) tb_fail("biphase_lock_lost_at_dropout_2");
   endtask
 
   // Bi-phase-L, -M and -S after a restart: one stray transition within the first bit time, then
   // 0.3 to 1.3 bit times later the code's ambiguous pattern (-L all ones or all zeros, -M all
   // ones, -S all zeros) at a random phase for 300 bits, then random data; 16, 32 and 64 clocks
-  // per bit in turn, the line within +-0.5 %. The stray moves the lead by one, far short of the
-  // half-bit margin ("Bi-phase half-bit ambiguity"): no lock and no flip from the restart to the
-  // end of the pattern (through 4 clocks after the first cell of random data starts, while the
-  // pattern's last transitions pass the block), lock within 256 bit times of the random data, no
-  // wrong out_bit while stat_lock is 1 (the timed bit monitor, from the restart on), and every bit
-  // checked by the scoreboard after lock. Failures are counted over every acquisition first.
+  // per bit in turn, the line within +-0.5 %. Three sets: no jitter at the defaults (W = 32);
+  // +-1/8 bit of edge jitter at W = 16 (lock count 13, unlock count 8); the same jitter at the
+  // defaults. The stray moves the lead by one, far short of the half-bit margin, and a flip needs
+  // a window with the in-phase count for lock, so that transitions classed at the quarter-bit
+  // border while the loop pulls in cannot make one ("Bi-phase half-bit ambiguity"): no lock and no
+  // flip from the restart to the end of the pattern (through 4 clocks after the first cell of
+  // random data starts, while the pattern's last transitions pass the block), lock within 256 bit
+  // times of the random data, no wrong out_bit while stat_lock is 1 (the timed bit monitor, from
+  // the restart on), and every bit checked by the scoreboard after lock. Failures are counted over
+  // every acquisition of every set first.
   localparam integer STRAY_PATTERN_BITS = 300;
+  localparam integer STRAY_SETS = 3;
+
+  // Acquisitions per code of each set (Icarus: a tenth; both a multiple of the three rates).
+  function integer stray_rounds(input integer set);
+    if (LONG_RUN != 0) stray_rounds = (set == 2) ? 150 : 300;
+    else stray_rounds = (set == 2) ? 15 : 30;
+  endfunction
 
   task automatic run_bs_ambiguity_stray();
     integer code;
     integer round;
     integer rounds;
     integer rate;
+    integer set;
     integer acquisitions  [0:2];
     integer pattern_locks [0:2];
     integer pattern_flips [0:2];
@@ -1699,139 +1955,152 @@ module tb_pcm_bit_sync;
     integer checks_before;
     real    gap_bits;
     real    deadline_ps;
-    rounds   = (LONG_RUN != 0) ? 300 : 30;
+    real    jitter;
     failures = 0;
     if (LONG_RUN == 0)
       $display(
-          "INFO: Icarus runs 30 acquisitions per code (10 per rate), Verilator 300; the rest left out for time"
+          "INFO: Icarus runs 30, 30 and 15 acquisitions per code in the three sets (a third per rate), Verilator 300, 300 and 150; the rest left out for time"
       );
-    for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
-      // From reset; each acquisition then starts with a restart that samples its rate.
-      u_sb.sb_stop();
-      line_stop();
-      tm_on = 1'b0;
-      rst_n = 1'b0;
-      set_defaults();
-      cfg_line_code = code[2:0];
-      tb_inc        = inc_of_clocks(16.0);
-      cfg_nco_inc   = tb_inc;
-      tb_cases      = tb_cases + 1;
-      u_gen.gen_reset(tb_seed * 7919 + tb_cases, 15'h7fff);
-      line_set(code, 0.0, 0.0, 0);
-      u_sb.sb_clear();
-      repeat (3) @(negedge clk);
-      rst_n = 1'b1;
-      repeat (4) @(negedge clk);
-      tm_lag_bits   = (code == CODE_BIPHL) ? 1 : 2;
-      skips_before  = tm_skips;
-      checks_before = tm_checked;
-      for (rate = 0; rate < 3; rate = rate + 1) begin
-        acquisitions[rate]   = 0;
-        pattern_locks[rate]  = 0;
-        pattern_flips[rate]  = 0;
-        late_locks[rate]     = 0;
-        wrong_pattern[rate]  = 0;
-        wrong_data[rate]     = 0;
-        scoreboard_bad[rate] = 0;
-        lock_worst[rate]     = 0.0;
-        lock_total[rate]     = 0.0;
-        locks[rate]          = 0;
-        worst_distance[rate] = 0.0;
-      end
-      for (round = 0; round < rounds && !tb_finished; round = round + 1) begin
-        rate = round % 3;
+    for (set = 0; set < STRAY_SETS; set = set + 1) begin
+      rounds = stray_rounds(set);
+      jitter = (set == 0) ? 0.0 : 0.125;
+      for (code = CODE_BIPHL; code <= CODE_BIPHS; code = code + 1) begin
+        // From reset; each acquisition then starts with a restart that samples its rate.
         u_sb.sb_stop();
-        tm_on = 1'b0;
         line_stop();
-        tb_inc      = inc_of_clocks($itor(16 << rate));
-        cfg_nco_inc = tb_inc;
-        line_set(code, (2.0 * tb_uniform(0) - 1.0) * 0.005, 0.0, 0);
-        repeat (tb_below(16)) @(negedge clk);
-        fl_lock_clocks = 0;
-        fl_flips       = 0;
-        @(negedge clk);
-        restart = 1'b1;
-        @(negedge clk);
-        // From the clock after the restart's edge on.
-        restart      = 1'b0;
-        fl_on        = 1'b1;
-        tm_on        = 1'b1;
-        tm_worst     = 0.0;
-        wrong_before = tm_wrong;
-        // The stray transition, within the first bit time after the restart's edge.
-        #(tb_uniform(0) * (tb_bit_ps - CLK_PS));
-        u_gen.gen_toggle();
-        gap_bits            = 0.3 + tb_uniform(0);
-        u_gen.gen_run_dense = 1'b1;
-        u_gen.gen_run_level = (code == CODE_BIPHL) ? tb_below(2) : -1;
-        cells_before        = u_gen.gen_run_cells;
-        u_gen.gen_run_left  = STRAY_PATTERN_BITS;
-        u_gen.gen_next_ps   = $realtime + gap_bits * tb_bit_ps;
-        u_gen.gen_on        = 1'b1;
-        while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
-        u_gen.gen_run_dense = 1'b0;
-        u_gen.gen_run_level = -1;
-        // The first cell of random data.
-        tb_first_ps         = u_gen.gen_next_ps;
-        while ($realtime < tb_first_ps + 4.0 * CLK_PS && !tb_finished) @(posedge clk);
-        fl_on = 1'b0;
-        if (u_gen.gen_run_cells - cells_before != STRAY_PATTERN_BITS) tb_fail("pattern_not_sent");
-        acquisitions[rate]  = acquisitions[rate] + 1;
-        wrong_pattern[rate] = wrong_pattern[rate] + tm_wrong - wrong_before;
-        if (fl_lock_clocks != 0) pattern_locks[rate] = pattern_locks[rate] + 1;
-        if (fl_flips != 0) pattern_flips[rate] = pattern_flips[rate] + 1;
-        if (fl_lock_clocks != 0 || fl_flips != 0) begin
-          $display("INFO: %s at %0d clocks per bit, acquisition %0d:", code_name(code), 16 << rate,
-                   round);
-          $display("INFO: %0d clocks of lock, %0d flips in the pattern (stray %0.2f bit before it)",
-                   fl_lock_clocks, fl_flips, gap_bits);
+        tm_on = 1'b0;
+        rst_n = 1'b0;
+        set_defaults();
+        if (set == 1) begin
+          cfg_lock_window  = 2'd0;
+          cfg_lock_count   = 8'd13;
+          cfg_unlock_count = 8'd8;
         end
-        // Random data: lock, then the scoreboard's checks from its alignment at lock.
-        wrong_before = tm_wrong;
+        cfg_line_code = code[2:0];
+        tb_inc        = inc_of_clocks(16.0);
+        cfg_nco_inc   = tb_inc;
+        tb_cases      = tb_cases + 1;
+        u_gen.gen_reset(tb_seed * 7919 + tb_cases, 15'h7fff);
+        line_set(code, 0.0, jitter, 0);
         u_sb.sb_clear();
-        u_sb.sb_arm(SETTLE_BITS);
-        deadline_ps = tb_first_ps + $itor(LOCK_LIMIT + 1) * tb_bit_ps;
-        while (!stat_lock && $realtime < deadline_ps && !tb_finished) @(posedge clk);
-        tb_lock_bits = ($realtime - tb_first_ps) / tb_bit_ps;
-        if (!stat_lock || tb_lock_bits > $itor(LOCK_LIMIT)) begin
-          late_locks[rate] = late_locks[rate] + 1;
-          $display("INFO: %s at %0d clocks per bit, acquisition %0d: no lock within %0d bit times",
-                   code_name(code), 16 << rate, round, LOCK_LIMIT);
-        end else begin
-          locks[rate]      = locks[rate] + 1;
-          lock_total[rate] = lock_total[rate] + tb_lock_bits;
-          if (tb_lock_bits > lock_worst[rate]) lock_worst[rate] = tb_lock_bits;
-          if (tb_lock_bits > tb_worst_lock) tb_worst_lock = tb_lock_bits;
-          run_bits(SETTLE_BITS + 32 + 48);
-          @(posedge clk);
-          if (u_sb.sb_state != 4 || u_sb.sb_errors != 0 || u_sb.sb_slips != 0 ||
-              u_sb.sb_lock_drops != 0) begin
-            scoreboard_bad[rate] = scoreboard_bad[rate] + 1;
-            $display(
-                "INFO: %s at %0d clocks per bit, acquisition %0d: scoreboard state %0d, %0d errors, %0d slips, %0d lock drops in %0d bits",
-                code_name(code), 16 << rate, round, u_sb.sb_state, u_sb.sb_errors, u_sb.sb_slips,
-                u_sb.sb_lock_drops, u_sb.sb_checked);
-          end
-          tb_total_checked = tb_total_checked + u_sb.sb_checked;
+        repeat (3) @(negedge clk);
+        rst_n = 1'b1;
+        repeat (4) @(negedge clk);
+        tm_lag_bits   = (code == CODE_BIPHL) ? 1 : 2;
+        skips_before  = tm_skips;
+        checks_before = tm_checked;
+        for (rate = 0; rate < 3; rate = rate + 1) begin
+          acquisitions[rate]   = 0;
+          pattern_locks[rate]  = 0;
+          pattern_flips[rate]  = 0;
+          late_locks[rate]     = 0;
+          wrong_pattern[rate]  = 0;
+          wrong_data[rate]     = 0;
+          scoreboard_bad[rate] = 0;
+          lock_worst[rate]     = 0.0;
+          lock_total[rate]     = 0.0;
+          locks[rate]          = 0;
+          worst_distance[rate] = 0.0;
         end
-        wrong_data[rate] = wrong_data[rate] + tm_wrong - wrong_before;
-        if (tm_worst > worst_distance[rate]) worst_distance[rate] = tm_worst;
-      end
-      tm_on = 1'b0;
-      for (rate = 0; rate < 3; rate = rate + 1) begin
+        for (round = 0; round < rounds && !tb_finished; round = round + 1) begin
+          rate = round % 3;
+          u_sb.sb_stop();
+          tm_on = 1'b0;
+          line_stop();
+          tb_inc      = inc_of_clocks($itor(16 << rate));
+          cfg_nco_inc = tb_inc;
+          line_set(code, (2.0 * tb_uniform(0) - 1.0) * 0.005, jitter, 0);
+          repeat (tb_below(16)) @(negedge clk);
+          fl_lock_clocks = 0;
+          fl_flips       = 0;
+          @(negedge clk);
+          restart = 1'b1;
+          @(negedge clk);
+          // From the clock after the restart's edge on.
+          restart      = 1'b0;
+          fl_on        = 1'b1;
+          tm_on        = 1'b1;
+          tm_worst     = 0.0;
+          wrong_before = tm_wrong;
+          // The stray transition, within the first bit time after the restart's edge.
+          #(tb_uniform(0) * (tb_bit_ps - CLK_PS));
+          u_gen.gen_toggle();
+          gap_bits            = 0.3 + tb_uniform(0);
+          u_gen.gen_run_dense = 1'b1;
+          u_gen.gen_run_level = (code == CODE_BIPHL) ? tb_below(2) : -1;
+          cells_before        = u_gen.gen_run_cells;
+          u_gen.gen_run_left  = STRAY_PATTERN_BITS;
+          u_gen.gen_next_ps   = $realtime + gap_bits * tb_bit_ps;
+          u_gen.gen_on        = 1'b1;
+          while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
+          u_gen.gen_run_dense = 1'b0;
+          u_gen.gen_run_level = -1;
+          // The first cell of random data.
+          tb_first_ps         = u_gen.gen_next_ps;
+          while ($realtime < tb_first_ps + 4.0 * CLK_PS && !tb_finished) @(posedge clk);
+          fl_on = 1'b0;
+          if (u_gen.gen_run_cells - cells_before != STRAY_PATTERN_BITS) tb_fail("pattern_not_sent");
+          acquisitions[rate]  = acquisitions[rate] + 1;
+          wrong_pattern[rate] = wrong_pattern[rate] + tm_wrong - wrong_before;
+          if (fl_lock_clocks != 0) pattern_locks[rate] = pattern_locks[rate] + 1;
+          if (fl_flips != 0) pattern_flips[rate] = pattern_flips[rate] + 1;
+          if (fl_lock_clocks != 0 || fl_flips != 0) begin
+            $display("INFO: %s at %0d clocks per bit, W = %0d, jitter %0.3f, acquisition %0d:",
+                     code_name(code), 16 << rate, (set == 1) ? 16 : 32, jitter, round);
+            $display(
+                "INFO: %0d clocks of lock, %0d flips in the pattern (stray %0.2f bit before it)",
+                fl_lock_clocks, fl_flips, gap_bits);
+          end
+          // Random data: lock, then the scoreboard's checks from its alignment at lock.
+          wrong_before = tm_wrong;
+          u_sb.sb_clear();
+          u_sb.sb_arm(SETTLE_BITS);
+          deadline_ps = tb_first_ps + $itor(LOCK_LIMIT + 1) * tb_bit_ps;
+          while (!stat_lock && $realtime < deadline_ps && !tb_finished) @(posedge clk);
+          tb_lock_bits = ($realtime - tb_first_ps) / tb_bit_ps;
+          if (!stat_lock || tb_lock_bits > $itor(LOCK_LIMIT)) begin
+            late_locks[rate] = late_locks[rate] + 1;
+            $display(
+                "INFO: %s at %0d clocks per bit, W = %0d, jitter %0.3f, acquisition %0d: no lock within %0d bit times",
+                code_name(code), 16 << rate, (set == 1) ? 16 : 32, jitter, round, LOCK_LIMIT);
+          end else begin
+            locks[rate]      = locks[rate] + 1;
+            lock_total[rate] = lock_total[rate] + tb_lock_bits;
+            if (tb_lock_bits > lock_worst[rate]) lock_worst[rate] = tb_lock_bits;
+            if (tb_lock_bits > tb_worst_lock) tb_worst_lock = tb_lock_bits;
+            run_bits(SETTLE_BITS + 32 + 48);
+            @(posedge clk);
+            if (u_sb.sb_state != 4 || u_sb.sb_errors != 0 || u_sb.sb_slips != 0 ||
+                u_sb.sb_lock_drops != 0) begin
+              scoreboard_bad[rate] = scoreboard_bad[rate] + 1;
+              $display(
+                  "INFO: %s at %0d clocks per bit, W = %0d, jitter %0.3f, acquisition %0d: scoreboard state %0d, %0d errors, %0d slips, %0d lock drops in %0d bits",
+                  code_name(code), 16 << rate, (set == 1) ? 16 : 32, jitter, round, u_sb.sb_state,
+                  u_sb.sb_errors, u_sb.sb_slips, u_sb.sb_lock_drops, u_sb.sb_checked);
+            end
+            tb_total_checked = tb_total_checked + u_sb.sb_checked;
+          end
+          wrong_data[rate] = wrong_data[rate] + tm_wrong - wrong_before;
+          if (tm_worst > worst_distance[rate]) worst_distance[rate] = tm_worst;
+        end
+        tm_on = 1'b0;
+        for (rate = 0; rate < 3; rate = rate + 1) begin
+          $display(
+              "PERF bs_ambiguity_stray code=%0d %s window=%0d jitter=%0.3f clocks_per_bit=%0d acquisitions=%0d locked_in_pattern=%0d flipped_in_pattern=%0d late_locks=%0d worst_lock_bits=%0.1f mean_lock_bits=%0.1f (limit %0d) wrong_in_lock_pattern=%0d wrong_in_lock_data=%0d scoreboard_failed=%0d worst_strobe_distance=%0.1f_clocks (limit %0.1f)",
+              code, code_name(code), (set == 1) ? 16 : 32, jitter, 16 << rate, acquisitions[rate],
+              pattern_locks[rate], pattern_flips[rate], late_locks[rate], lock_worst[rate],
+              (locks[rate] > 0) ? lock_total[rate] / $itor(locks[rate]) : 0.0, LOCK_LIMIT,
+              wrong_pattern[rate], wrong_data[rate], scoreboard_bad[rate], worst_distance[rate],
+              $itor(16 << rate) / 4.0);
+          failures = failures + pattern_locks[rate] + pattern_flips[rate] + late_locks[rate] +
+              wrong_pattern[rate] + wrong_data[rate] + scoreboard_bad[rate];
+        end
         $display(
-            "PERF bs_ambiguity_stray code=%0d %s clocks_per_bit=%0d acquisitions=%0d locked_in_pattern=%0d flipped_in_pattern=%0d late_locks=%0d worst_lock_bits=%0.1f mean_lock_bits=%0.1f (limit %0d) wrong_in_lock_pattern=%0d wrong_in_lock_data=%0d scoreboard_failed=%0d worst_strobe_distance=%0.1f_clocks (limit %0.1f)",
-            code, code_name(code), 16 << rate, acquisitions[rate], pattern_locks[rate],
-            pattern_flips[rate], late_locks[rate], lock_worst[rate],
-            (locks[rate] > 0) ? lock_total[rate] / $itor(locks[rate]) : 0.0, LOCK_LIMIT,
-            wrong_pattern[rate], wrong_data[rate], scoreboard_bad[rate], worst_distance[rate],
-            $itor(16 << rate) / 4.0);
-        failures = failures + pattern_locks[rate] + pattern_flips[rate] + late_locks[rate] +
-            wrong_pattern[rate] + wrong_data[rate] + scoreboard_bad[rate];
+            "PERF bs_ambiguity_stray code=%0d %s window=%0d jitter=%0.3f strobes_checked_in_lock=%0d skips=%0d",
+            code, code_name(code), (set == 1) ? 16 : 32, jitter, tm_checked - checks_before,
+            tm_skips - skips_before);
+        failures = failures + tm_skips - skips_before;
       end
-      $display("PERF bs_ambiguity_stray code=%0d %s strobes_checked_in_lock=%0d skips=%0d", code,
-               code_name(code), tm_checked - checks_before, tm_skips - skips_before);
-      failures = failures + tm_skips - skips_before;
     end
     if (failures != 0) tb_fail("ambiguous_pattern_after_stray");
   endtask
@@ -1896,6 +2165,15 @@ module tb_pcm_bit_sync;
     fl_on            = 1'b0;
     fl_lock_clocks   = 0;
     fl_flips         = 0;
+    rp_on            = 1'b0;
+    rp_edge          = 0;
+    rp_restart_edge  = 0;
+    rp_change_edge   = -1;
+    rp_clk_prev      = 1'b0;
+    rp_phases        = 0;
+    rp_min_phase     = 1000000;
+    rp_flips         = 0;
+    rp_print_left    = 0;
     set_defaults();
     if (!$value$plusargs("test=%s", tb_test)) begin
       tb_test = "none";
@@ -1919,7 +2197,7 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_dropout") limit = 2000000;
     else if (tb_test == "bs_ambiguity") limit = 2000000;
     else if (tb_test == "bs_outclk") limit = 3000000;
-    else if (tb_test == "bs_restart") limit = 2000000;
+    else if (tb_test == "bs_restart") limit = (LONG_RUN != 0) ? 12000000 : 3000000;
     else if (tb_test == "bs_reset") limit = 2000000;
     else if (tb_test == "bs_config") limit = 4000000;
     else if (tb_test == "bs_counters") limit = 60000000;
@@ -1929,7 +2207,7 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_dropout_idle") limit = 600000;
     else if (tb_test == "bs_config_edges") limit = (LONG_RUN != 0) ? 60000000 : 400000;
     else if (tb_test == "bs_dropout_margin") limit = 20000000;
-    else if (tb_test == "bs_ambiguity_stray") limit = 40000000;
+    else if (tb_test == "bs_ambiguity_stray") limit = (LONG_RUN != 0) ? 80000000 : 8000000;
     else if (tb_test == "bs_flip_edges") limit = (LONG_RUN != 0) ? 60000000 : 6000000;
     else if (tb_test == "bs_rate_restart") limit = 20000000;
     if (limit == 0) begin
