@@ -653,7 +653,14 @@ test                    what it does
                         restart and at a loss of lock; clamps of the increment and code 7;
                         lock and unlock counts at their edges; window sizes
 ``bs_restart``          restart in lock and while acquiring: lock drops at once, no loss counted,
-                        acquisition from the new configuration
+                        acquisition from the new configuration; restart next to a flip request:
+                        Bi-phase-L acquisitions at 16 to 32 clocks per bit (line within +-1 %)
+                        until the top level's ``lk_flip`` asks for a flip, then ``restart`` at
+                        the edge at which the NCO takes the request or 1, 2 or 3 edges later,
+                        into NRZ-L at inc 2^29 (800 cases; Icarus 120): from the restart's edge
+                        every ``out_clk`` phase at least 2 clocks and none of 2 clocks closed at
+                        an event (no flip applied), then an NRZ-L line at 8 clocks per bit
+                        (+-1 %) locks within 256 bit times, every bit
 ``bs_reset``            asynchronous reset while locked and mid-cell: outputs 0, counters 0,
                         acquisition again
 ``bs_counters``         ``stat_lock_losses`` counted per loss and saturating (Verilator only)
@@ -683,28 +690,41 @@ test                    what it does
 ``bs_dropout_margin``   NRZ-L and RNRZ-L, inc 2^28 (16 clocks per bit), the line at +1 %, no
                         jitter, dropout 65: after lock and 300 bits of random data, runs of
                         exactly 64 bit times between two transitions, the opening transition
-                        1/16 to 1/8 bit early and the closing one on time, 72 runs per code:
-                        no loss, every bit; then runs of 65 bit times: each a loss of lock
+                        1/16 to 1/8 bit early and the closing one on time, 72 runs per code with
+                        100 to 140 random bits between them: no loss, every bit; then 8 runs of
+                        65 bit times per code: each a loss of lock, ``stat_lock`` falling 64 to
+                        65 bit times after the opening transition, lock again within 256 bit
+                        times, every bit after it; then Bi-phase-L, -M and -S at 16 (+1 %) and
+                        32 (-1 %) clocks per bit, dropout 2, random data with +-1/8 bit of
+                        jitter, 20,000 bit times after lock per code and rate (Icarus 5,000): no
+                        loss, every bit
 ``bs_ambiguity_stray``  Bi-phase-L, -M and -S at 16, 32 and 64 clocks per bit, the line within
                         +-0.5 %: ``restart`` high for one clock, one line change within the
                         first bit time after it, 0.3 to 1.3 bit times later the code's
-                        ambiguous pattern at a random phase for 300 bits, then random data: no
-                        lock and no flip during the pattern, lock within 256 bit times of the
-                        random data, no wrong ``out_bit`` while ``stat_lock`` is 1
+                        ambiguous pattern at a random phase for 300 bits, then random data; three
+                        sets: no jitter at the defaults, +-1/8 bit of jitter at W = 16 (lock
+                        count 13, unlock count 8) and at the defaults, 300, 300 and 150
+                        acquisitions per code (Icarus 30, 30, 15): no lock and no flip (the top
+                        level's ``lk_flip``) during the pattern, lock within 256 bit times of the
+                        random data, no wrong ``out_bit`` while ``stat_lock`` is 1 (each strobe
+                        in lock matched by its time to the bit due then)
 ``bs_flip_edges``       Bi-phase-L, -M and -S at the defaults, 48 to 300 clocks per bit, the
-                        line within +-1 %, acquisitions from random line phases until a
-                        flip request has fallen at each edge from two before to two after a
-                        wrap and a mid event (the request read at the top level's
-                        ``lk_flip``; wraps and mid events located by ``out_strobe`` and the
-                        ``out_clk`` rise): every ``out_clk`` phase at least 2 clocks,
-                        ``out_data`` stable at least 1 clock before and 2 after each rise, in
-                        every clock, locked or not
+                        line within +-1 %, no jitter, acquisitions from random line phases (one
+                        in four from reset), in Verilator 2,000 of them, until a flip request
+                        (the top level's ``lk_flip``) has fallen at each edge from two before to
+                        two after a wrap and a mid event (wraps and mid events located by
+                        ``out_strobe`` and the ``out_clk`` rise; the event a flip makes left out
+                        of the classes): every ``out_clk`` phase at least 2 clocks, ``out_data``
+                        stable at least 1 clock before and 2 after each rise, in every clock,
+                        locked or not; each acquisition with a request next to an event locks
+                        within 256 bit times, every bit after it
 ``bs_rate_restart``     the bound checkers on (Verilator): the line idle at inc 2^25, then inc
-                        480,000,000 with ``restart`` high for the clock whose edge is one after
-                        a wrap (and at each edge from the wrap to three after it); inc 2^29 to
-                        14,124,597 at kp 7; Bi-phase-M at inc 99,992,007, kp 5, the line 0.8 %
-                        slow, a few cells after a restart: no assertion fires, lock at the new
-                        setting, every bit after it (Icarus: the same stimulus, without the
+                        480,000,000 with ``restart`` high for the clock whose edge is the wrap
+                        or one, two or three after it; inc 2^29 to 14,124,597 at kp 7, ki 15
+                        (2 kp + 1), at the same edges; Bi-phase-M at inc 99,992,007, kp 5, the
+                        line 0.8 % slow, 24 restarts in lock and a few cells after the line
+                        restarts: no assertion fires, lock at the new setting within 256 bit
+                        times, every bit after it (Icarus: the same stimulus, without the
                         checkers)
 ``bs_xinit``            Verilator, random initial state: lock and every bit after it
 ``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
