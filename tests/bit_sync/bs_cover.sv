@@ -74,6 +74,9 @@ module bs_cover (
   logic [      9:0] cv_margin;  // the half-bit margin, W/4
   logic             cv_unproven;  // the judged window's lead strictly between -W/4 and W/4
   logic             cv_acq_judge;  // a Bi-phase window judged while acquiring
+  logic             cv_settled;  // the judged window has the in-phase count for lock
+  logic             cv_off;  // the judged window's lead at most -W/4: half a bit off
+  logic             cv_count_event;  // the dropout's counted event: a wrap for Bi-phase-L, else mid
   logic [CFG_W-1:0] cv_cfg_q;  // the ports at the last sampling edge
   logic             cv_code7_q;  // code 7 at the last sampling edge
   logic             cv_up_q;  // an edge since the reset release
@@ -81,7 +84,7 @@ module bs_cover (
   logic             cv_restart_prev_q;
   logic [     15:0] cv_losses_prev_q;
   logic             cv_tr_q;  // li_edge at the last edge: the transition reaches the count now
-  logic [      8:0] cv_quiet_q;  // mid events since the line's last transition, saturating
+  logic [      8:0] cv_quiet_q;  // counted events since the line's last transition, saturating
   logic [     63:0] cv_run_phase_q;  // NCO steps (inc plus f) since the line's last transition
   logic             cv_run_locked_q;  // stat_lock in every clock since the last transition
   logic             cv_run_began_q;  // stat_lock at the last transition
@@ -93,7 +96,9 @@ module bs_cover (
   logic             cv_flip_second_q;  // a flip applied at the last edge, two after a mid event
   logic             cv_unproven_q;  // the last edge judged an unproven window with enough in phase
   logic             cv_proven_q;  // the last edge judged a lead of W/4 with enough in phase
-  logic             cv_off_q;  // the last edge judged a lead of -W/4
+  logic             cv_off_q;  // the last edge judged a lead of -W/4 with enough in phase
+  logic             cv_off_unsettled_q;  // the last edge judged half a bit off, too few in phase
+  logic             cv_flip_wait_q;  // a flip requested and not yet applied
   logic             cv_unproven_lock_q;  // the last edge judged an unproven window in lock
   logic             cv_line_seen_q;  // a transition since the last sampling edge
   logic             cv_flipped_q;  // a half-bit flip since the last sampling edge
@@ -135,6 +140,11 @@ module bs_cover (
   assign cv_margin = {1'b0, cv_window >> 2};
   assign cv_unproven = cv_always + cv_margin > cv_other && cv_other + cv_margin > cv_always;
   assign cv_acq_judge = cv_judge && cf_biphase && !stat_lock;
+  assign cv_settled = lk_win_inphase_q >= cf_lock_count;
+  assign cv_off = cv_other >= cv_always + cv_margin;
+  // Bi-phase-L's transitions sit on every mid-cell, so its dropout counts wraps; every other
+  // code's lie on boundaries (all of them for -M and -S), so it counts mid events.
+  assign cv_count_event = (cf_code == BIPHL) ? nc_wrap : nc_mid;
 
   initial begin
     cv_fast_codes_q  = '0;
@@ -167,6 +177,8 @@ module bs_cover (
       cv_unproven_q       <= 1'b0;
       cv_proven_q         <= 1'b0;
       cv_off_q            <= 1'b0;
+      cv_off_unsettled_q  <= 1'b0;
+      cv_flip_wait_q      <= 1'b0;
       cv_unproven_lock_q  <= 1'b0;
       cv_line_seen_q      <= 1'b0;
       cv_flipped_q        <= 1'b0;
@@ -177,11 +189,11 @@ module bs_cover (
       cv_lock_prev_q    <= stat_lock;
       cv_restart_prev_q <= restart;
       cv_losses_prev_q  <= stat_lock_losses;
-      // A transition captured at E clears the dropout count at E+5 (li_edge is seen at E+4); a mid
-      // event M counts at M+1, and a transition at the same edge wins.
+      // A transition captured at E clears the dropout count at E+5 (li_edge is seen at E+4); a
+      // counted event at V counts at V+1, and a transition at the same edge wins.
       cv_tr_q           <= li_edge;
       if (cv_tr_q) cv_quiet_q <= '0;
-      else if (nc_mid && cv_quiet_q != QUIET_MAX) cv_quiet_q <= cv_quiet_q + 9'd1;
+      else if (cv_count_event && cv_quiet_q != QUIET_MAX) cv_quiet_q <= cv_quiet_q + 9'd1;
       // The run from this transition: its clock is the run's first.
       if (li_edge) begin
         cv_run_phase_q   <= {32'd0, cf_inc} + {{32{stat_freq_offset[31]}}, stat_freq_offset};
@@ -203,10 +215,14 @@ module bs_cover (
       cv_flip_second_q <= nc_flip && cv_mid_prev_q && !nc_wrap && !nc_mid;
       // Half-bit margin: a lead of W/4 proves the half, -W/4 is half a bit off, one in between
       // leaves it unproven.
-      cv_unproven_q <= cv_acq_judge && cv_unproven && lk_win_inphase_q >= cf_lock_count;
-      cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin &&
-          lk_win_inphase_q >= cf_lock_count;
-      cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin;
+      // The flip, like lock, reads the classes only from a window with the in-phase count for
+      // lock.
+      cv_unproven_q <= cv_acq_judge && cv_unproven && cv_settled;
+      cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin && cv_settled;
+      cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin && cv_settled;
+      cv_off_unsettled_q <= cv_acq_judge && cv_off && !cv_settled;
+      // A flip request waits in the NCO for its edge; an acquisition restart drops it.
+      cv_flip_wait_q <= (lk_flip || cv_flip_wait_q) && !nc_flip && !lk_restart;
       cv_unproven_lock_q <= cv_judge && cf_biphase && stat_lock && cv_unproven &&
           lk_win_inphase_q >= cf_unlock_count;
       cv_poor_judge_q <= cv_judge && stat_lock && lk_win_inphase_q < cf_unlock_count;
@@ -278,8 +294,8 @@ module bs_cover (
   cp_lock_every_window :
   cover property (@(posedge clk) &cv_windows_q);
 
-  // Cover point: loss of lock by dropout (no transition for the dropout's mid events), and by a
-  // window below the unlock count.
+  // Cover point: loss of lock by dropout (no transition for the dropout's counted events), and by
+  // a window below the unlock count.
   cp_loss_dropout :
   cover property (@(posedge clk) cv_loss && cv_quiet_q >= cf_dropout_bits);
   cp_loss_unlock_count :
@@ -323,9 +339,20 @@ module bs_cover (
   cp_biphase_proven_at_margin :
   cover property (@(posedge clk) rs_rst_n && cv_proven_q && stat_lock);
 
-  // Cover point: half a bit off at a lead of exactly -W/4 while acquiring: a flip.
+  // Cover point: half a bit off at a lead of exactly -W/4 while acquiring, with the in-phase count
+  // for lock: a flip.
   cp_biphase_off_at_margin :
   cover property (@(posedge clk) rs_rst_n && cv_off_q && lk_flip);
+
+  // Cover point: while acquiring, a window half a bit off (a lead of at most -W/4) without the
+  // in-phase count for lock: no flip.
+  cp_biphase_off_unsettled :
+  cover property (@(posedge clk) rs_rst_n && cv_off_unsettled_q && !lk_flip);
+
+  // Cover point: a flip requested and not yet applied when an acquisition restart comes, which
+  // drops it: the restart's edge applies none.
+  cp_flip_dropped_by_restart :
+  cover property (@(posedge clk) rs_rst_n && lk_restart && (lk_flip || cv_flip_wait_q) && !nc_flip);
 
   // Cover point: a half-bit flip applied two edges after a wrap (it makes the mid event), and one
   // applied two edges after a mid event (it makes a wrap).
