@@ -768,48 +768,68 @@ Cover points
 builds; ``make coverage`` counts a point when any of the block's Verilator runs
 hits it.
 
-================================  ==============================================
-cover point                       what it shows
-================================  ==============================================
-``cp_lock_nrzl``                  lock in NRZ-L (code 0)
-``cp_lock_nrzm``                  lock in NRZ-M
-``cp_lock_nrzs``                  lock in NRZ-S
-``cp_lock_biphase_l``             lock in Bi-phase-L
-``cp_lock_biphase_m``             lock in Bi-phase-M
-``cp_lock_biphase_s``             lock in Bi-phase-S
-``cp_lock_rnrzl``                 lock in RNRZ-L
-``cp_lock_code7``                 lock with code 7 sampled, read as NRZ-L
-``cp_lock_fastest_every_code``    every code locked at its fastest rate
-                                  (``inc`` 2^29, Bi-phase 2^28)
-``cp_lock_every_window``          lock at each window size, W = 16 to 128
-``cp_loss_dropout``               loss of lock by dropout
-``cp_loss_unlock_count``          loss of lock by a window below the unlock
-                                  count
-``cp_dropout_acquiring``          a dropout while acquiring restarts
-                                  acquisition, no loss counted
-``cp_restart_locked``             ``restart`` in lock
-``cp_restart_acquiring``          ``restart`` while acquiring, the line running
-``cp_freq_clamp_positive``        frequency term at +inc/64
-``cp_freq_clamp_negative``        frequency term at -inc/64
-``cp_biphase_flip_then_lock``     half-bit flip, then lock on the right half
-``cp_biphase_halves_equal``       a window with equal boundary and mid counts
-                                  and enough in phase for lock: no lock
-``cp_glitch_filtered``            a one-sample glitch in lock, removed by the
-                                  majority filter
-``cp_long_run_in_lock``           a run of 64 cells without a transition ends
-                                  in lock
-``cp_losses_at_ceiling``          a loss of lock with ``stat_lock_losses`` at
-                                  65,535
-``cp_reset_locked``               reset while locked
-``cp_cfg_change_waits_in_lock``   a port changed in lock, held over a cell end,
-                                  taken at the next sampling edge
-``cp_inc_clamps``                 increment below 2^13, above 2^29 (NRZ) and
-                                  above 2^28 (Bi-phase) at a sampling edge
-``cp_count_edges``                lock count 0 gives lock; unlock count above W
-                                  loses it; lock count above W refuses a window
-                                  all in phase; unlock count 0 keeps lock
-                                  through a window below the lock count
-================================  ==============================================
+==================================  ====================================================
+cover point                         what it shows
+==================================  ====================================================
+``cp_lock_nrzl``                    lock in NRZ-L (code 0)
+``cp_lock_nrzm``                    lock in NRZ-M
+``cp_lock_nrzs``                    lock in NRZ-S
+``cp_lock_biphase_l``               lock in Bi-phase-L
+``cp_lock_biphase_m``               lock in Bi-phase-M
+``cp_lock_biphase_s``               lock in Bi-phase-S
+``cp_lock_rnrzl``                   lock in RNRZ-L
+``cp_lock_code7``                   lock with code 7 sampled, read as NRZ-L
+``cp_lock_fastest_every_code``      every code locked at its fastest rate (``inc`` 2^29,
+                                    Bi-phase 2^28)
+``cp_lock_every_window``            lock at each window size, W = 16 to 128
+``cp_loss_dropout``                 loss of lock by dropout: D counted events without a
+                                    transition (wraps for Bi-phase-L, mid events for
+                                    every other code)
+``cp_loss_unlock_count``            loss of lock by a window below the unlock count
+``cp_dropout_acquiring``            a dropout while acquiring restarts acquisition, no
+                                    loss counted
+``cp_dropout_run_short_of_d``       a run of exactly D - 1 bit times without a
+                                    transition ends in lock, lock held through it
+``cp_dropout_run_of_d``             a run of exactly D bit times that began in lock
+                                    loses it by dropout
+``cp_restart_locked``               ``restart`` in lock
+``cp_restart_acquiring``            ``restart`` while acquiring, the line running
+``cp_freq_clamp_positive``          frequency term at +inc/64
+``cp_freq_clamp_negative``          frequency term at -inc/64
+``cp_biphase_flip_then_lock``       half-bit flip, then lock on the right half
+``cp_biphase_half_unproven``        while acquiring, a Bi-phase window with a lead
+                                    strictly between -W/4 and W/4 and the in-phase count
+                                    for lock: no lock, no flip
+``cp_biphase_unproven_keeps_lock``  in lock, a window with the half unproven and the
+                                    unlock count met: no loss
+``cp_biphase_proven_at_margin``     while acquiring, a lead of exactly W/4 with the in-phase
+                                    count: lock
+``cp_biphase_off_at_margin``        while acquiring, a lead of exactly -W/4 with the in-phase
+                                    count for lock: a flip
+``cp_biphase_off_unsettled``        while acquiring, a lead of at most -W/4 without the
+                                    in-phase count for lock: no flip
+``cp_flip_after_wrap``              a flip applied two edges after a wrap: it makes the
+                                    mid event
+``cp_flip_after_mid``               a flip applied two edges after a mid event: it makes
+                                    a wrap
+``cp_flip_dropped_by_restart``      a flip requested and not yet applied when an
+                                    acquisition restart comes: none applied at the
+                                    restart's edge
+``cp_glitch_filtered``              a one-sample glitch in lock, removed by the majority
+                                    filter
+``cp_long_run_in_lock``             a run of 64 bit times without a transition ends in
+                                    lock, lock held through it
+``cp_losses_at_ceiling``            a loss of lock with ``stat_lock_losses`` at 65,535
+``cp_reset_locked``                 reset while locked
+``cp_cfg_change_waits_in_lock``     a port changed in lock, held over a cell end, taken
+                                    at the next sampling edge
+``cp_inc_clamps``                   increment below 2^13, above 2^29 (NRZ) and above
+                                    2^28 (Bi-phase) at a sampling edge
+``cp_count_edges``                  lock count 0 gives lock; unlock count above W loses
+                                    it; lock count above W refuses a window all in
+                                    phase; unlock count 0 keeps lock through a window
+                                    below the lock count
+==================================  ====================================================
 
 Formal
 ------
