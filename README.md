@@ -15,7 +15,7 @@ uses three blocks through their top modules and file lists).
 | formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in seven line codes | `doc/formatter.rst` | release 1.0 |
 | frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | release 1.0 |
 | payload subsystem | `fast_payload` | counter bank, accumulation memory on an SRAM macro, compressor, packetizer, code FIFO and formatter on one clock: pulses in, telemetry line out | `doc/payload.rst` | first version, layout open |
-| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0 |
+| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.1 |
 | shared wrappers | -- | reset and bit synchronizers, stream slice, 1R1W and one-port RAMs, RNRZ-L randomizer and derandomizer | `doc/common.rst` | used by the blocks |
 
 "Release 1.0" means: all the block's features, its specification, RTL, lint and elab clean,
@@ -441,7 +441,7 @@ gls BLOCK=payload` on the synthesized netlist of the same RTL (`GLS_NETLIST`,
   with the macro's model): `pl_gls_reset` and `pl_basic` pass (`pl_basic` again with the bench's
   job queue model, 217 s).
 
-## Bit synchronizer, release 1.0
+## Bit synchronizer, release 1.0.1
 
 The ground side's bit synchronizer: it recovers the bit timing of a raw line level (`line_in`,
 asynchronous, through `wp_sync_bit` and a three-sample majority filter) with a second-order
@@ -450,13 +450,17 @@ digital loop: a 32-bit NCO, a phase detector that reads the NCO phase at each tr
 integral shift normalized to the rate), the frequency term clamped to +-1/64 of the programmed
 rate. Each bit is decided by integrate and dump over its cell (half cells for Bi-phase, each
 decision straddling the transition the code always has); the Bi-phase half-bit ambiguity is
-resolved from the half that always carries a transition; NRZ-L, NRZ-M, NRZ-S, Bi-phase-L/M/S
-and RNRZ-L (shared `wp_derandomizer`) are decoded to NRZ-L bits, given as a strobe and bit and
-as a regenerated bit clock and data for `pcm_frame_sync` (rising edge mid-bit; at f_clk/8 each
-phase at least 3 clocks). A lock detector over a window of transitions, a dropout timer and a
-16-bit saturating lock-loss counter; a loss of lock restarts acquisition and samples the
-configuration. Specification: `doc/bit_sync.rst` (loop equations, gains and their ranges,
-bandwidth and damping at the defaults).
+resolved from the half that always carries a transition, proven or found half a bit off only by
+a lead of W/4 transitions in a window of a settled loop, and the half-bit flip is applied two
+edges after a cell event, so every `out_clk` phase next to it lasts 2 clocks; NRZ-L, NRZ-M,
+NRZ-S, Bi-phase-L/M/S and RNRZ-L (shared `wp_derandomizer`) are decoded to NRZ-L bits, given as
+a strobe and bit and as a regenerated bit clock and data for `pcm_frame_sync` (rising edge
+mid-bit; at f_clk/8 each phase at least 3 clocks). A lock detector over a window of
+transitions, a dropout timer that counts the cell events half a bit from the code's transitions
+(so a run of one bit time less than the dropout keeps lock while the drift over it stays within
+half a bit), and a 16-bit saturating lock-loss counter; a loss of lock restarts acquisition and
+samples the configuration. Specification: `doc/bit_sync.rst` (loop equations, gains and their
+ranges, bandwidth and damping at the defaults).
 
 No parameters. Ports: `line_in`, `restart`; configuration (sampled at restart, reset release
 and each acquisition restart) `cfg_line_code` (3 bits, the formatter's codes; 7 read as
@@ -465,24 +469,39 @@ NRZ-L), `cfg_nco_inc` (rate = f_clk x inc / 2^32), `cfg_kp_shift`, `cfg_ki_shift
 `out_strobe`, `out_bit`, `out_clk`, `out_data`; status `stat_lock`, `stat_lock_losses`,
 `stat_freq_offset` (the loop's frequency term, the measured offset).
 
-Release 1.0 contains the units of `rtl/bit_sync/bit_sync.f` (line input, configuration, loop
+Release 1.0.1 (release 1.0 with its lock detector's dropout count and half-bit proof and the
+NCO's flip rule mended, and the port checker's strobe-interval bound derived from the loop)
+contains the units of `rtl/bit_sync/bit_sync.f` (line input, configuration, loop
 filter, NCO, integrate and dump, decoder, lock detector, the top level and the shared
 `wp_reset_sync`, `wp_sync_bit` and `wp_derandomizer`), the specification, the tests, the formal
 harnesses of `formal/bit_sync/`, the mutant table of `tests/bit_sync/mutants/` and the flow
-settings. None of its known issues is a data corruption or a hang for a line within the
-specification's rates, offsets and jitter; the known issues say what probes found outside them.
+settings. None of its known issues is a hang for a line within the specification's rates,
+offsets and jitter; one is a false lock that a probe met once in 20,000 acquisitions at rated
+input, which the lock detector's window of transitions allows by chance ("Lock detection", the
+defaults' reasoning); the known issues say what probes found inside and outside them.
 
 Figures (targets of the specification's test plan; each test fails when its target is missed):
 
-- `make test BLOCK=bit_sync`: 41 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
+- `make test BLOCK=bit_sync`: 49 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
   `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`,
   `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`,
-  `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges` and `bs_gls_reset` in
-  Icarus and Verilator (the Icarus runs shorter, no 1 kbps), `bs_xinit` from random initial
-  state. A line generator in its own time base (real-valued bit period, asynchronous to `clk`,
+  `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_dropout_margin`,
+  `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart` and `bs_gls_reset` in Icarus and
+  Verilator (the Icarus runs shorter, no 1 kbps), `bs_xinit` from random initial state. A line generator in its own time base (real-valued bit period, asynchronous to `clk`,
   rate offset and steps, jitter, one-clock glitches, runs without transitions, dropouts, all
   seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after
   lock and checks every bit, counting errors and slips.
+- The mended lock detector and NCO, in Verilator (each also fails on the RTL before its mend):
+  `bs_dropout_margin`, 72 runs of exactly 64 bit times per code at a dropout of 65 (NRZ-L and
+  RNRZ-L, +1 %, the opening transition 1/16 to 1/8 bit early): 0 losses, 0 bit errors, and
+  each of 8 runs of 65 a loss; Bi-phase at a dropout of 2 with 1/8 bit of jitter, 20,000 bit
+  times per code and rate: 0 losses. `bs_ambiguity_stray`, 2,250 acquisitions onto ambiguous
+  Bi-phase patterns after a stray line change (no jitter, and 1/8 bit of jitter at W = 16 and
+  32): 0 locks, 0 flips, 0 wrong bits in lock. `bs_flip_edges`, 2,000 Bi-phase acquisitions
+  with flip requests at each edge from two before to two after a wrap and a mid event: shortest
+  `out_clk` high and low 2 clocks, setup and hold 2 clocks (the frame synchronizer's limits 2,
+  2, 1, 2). `bs_restart`, 800 restarts 0 to 3 edges after a flip request into NRZ-L at f_clk/8:
+  no flip after the restart, shortest phase 2 clocks.
 - `make perf BLOCK=bit_sync` (Verilator): every code from 1 kbps to its fastest rate (f_clk/8
   for the NRZ codes and RNRZ-L, f_clk/16 for Bi-phase) at +1 %, 0 errors, 0 slips; lock within
   149 bit times at worst over 100 acquisitions per code and rate with random offsets within
@@ -500,26 +519,23 @@ Figures (targets of the specification's test plan; each test fails when its targ
   the payload, its line alone through the bit synchronizer and the frame synchronizer, the
   packet parser and the expander: every recovered count within its code's step (7 rounds,
   896 counts).
-- `make coverage BLOCK=bit_sync`: 38/38 lines, 74/76 branches (97.4 %) of its own RTL, 26 of 26
+- `make coverage BLOCK=bit_sync`: 38/38 lines, 76/78 branches (97.4 %) of its own RTL, 35 of 35
   cover points (the specification's "Cover points").
 - `make formal BLOCK=bit_sync`: six harnesses cut at unit boundaries (line input,
   configuration, lock detector, loop filter, NCO, outputs), every prove task proved unbounded
-  (abc pdr; the loop filter's frequency-term group by k-induction), every cover task reached;
-  the properties are also concurrent SVA in the bound checkers. Two of the proofs found the
-  cases that the RTL now handles (a half-bit flip at the edge that crosses the middle of a cell
-  ended the cell with no mid event, so `out_clk` skipped a rise; with a dropout of one cell, a
-  lock judged at the edge of a dropout while acquiring showed `stat_lock` for one clock and lost
-  it uncounted).
+  (abc pdr; the NCO, the lock detector and the loop filter's frequency-term group by
+  k-induction), every cover task reached; the properties are also concurrent SVA in the bound
+  checkers.
 - `make mutants BLOCK=bit_sync`: 30 drawn faults (15 control, 15 datapath, the `shuf` draw in
-  the table's header), 26 killed by their tests (25 in Icarus, M15 in Verilator by the bound
-  checker's `a_cfg_biphase`), 3 proved equivalent by `eqy` (M10, M18, M29), 1 waived (M14; see
-  the known issues).
+  the table's header), 26 killed by their tests (24 in Icarus; M05 in Verilator by the port
+  checker's `a_flip`, M15 by the loop checker's `a_cfg_biphase`), 3 proved equivalent by `eqy`
+  (M10, M18, M29), 1 waived (M14; see the known issues).
 - `make pnr BLOCK=bit_sync` on the released RTL (IHP SG13G2, 20 ns clock, input and output
-  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 59
-  minutes on 2 cores of a loaded machine): 4,597 synthesized cells; worst setup slack +10.070 ns
-  (slow) and +12.297 ns (fast), worst hold slack +0.303 ns (slow) and +0.128 ns (fast), 148
-  hold buffers; 0 of 4,715 signal nets unrouted, 0 violations in the router's DRC report (its
-  own checker on the final database prints 1 marker, not judged); `bs_gls_reset` and
+  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 28
+  minutes on 2 cores of a loaded machine): 4,857 synthesized cells; worst setup slack +9.935 ns
+  (slow) and +12.246 ns (fast), worst hold slack +0.307 ns (slow) and +0.130 ns (fast), 144
+  hold buffers; 0 of 4,910 signal nets unrouted, 0 violations in the router's DRC report (its
+  own checker on the final database prints 2 markers, not judged); `bs_gls_reset` and
   `bs_reset` pass on the synthesized netlist.
 
 ## Shared wrappers
@@ -683,7 +699,7 @@ this README only. It was not timed on a 2-core machine.
 | payload | Verilator, random initial state | `tb_fast_payload` | `pl_xinit` |
 | payload | Verilator, `NUM_CH` = 1 (`ch1`) and 64 (`ch64`) | `tb_fast_payload` | `pl_basic`, `pl_random`, `pl_collision`, `pl_min_interval` (and `pl_perf` at 64) |
 | payload | Verilator, `NUM_CH` = 12 in 8 words (`reject`) | `tb_fast_payload` | `pl_error`, `pl_errors_ceiling` |
-| bit synchronizer | Verilator, Icarus | `tb_pcm_bit_sync`, `tb_bs_gls_reset` | `bs_codes`, `bs_rates`, `bs_offset`, `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`, `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`, `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_gls_reset` |
+| bit synchronizer | Verilator, Icarus | `tb_pcm_bit_sync`, `tb_bs_gls_reset` | `bs_codes`, `bs_rates`, `bs_offset`, `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`, `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`, `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_dropout_margin`, `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart`, `bs_gls_reset` |
 | bit synchronizer | Verilator, random initial state | `tb_pcm_bit_sync` | `bs_xinit` |
 | system | Verilator, Icarus | `tb_sys_loopback`, `tb_sys_payload`, `tb_sys_bitsync`, `tb_sys_chain` | `sys_loopback` (formatter into frame synchronizer), `sys_payload` (payload into frame synchronizer and expander), `sys_bitsync` (formatter line alone through the bit synchronizer into the frame synchronizer), `sys_chain` (events to counts through payload, bit synchronizer, frame synchronizer and expander) |
 | common | Verilator, Icarus, random initial state | `tb_wp_stream_slice`, `tb_wp_sync_bit`, `tb_wp_ram_1r1w`, `tb_wp_ram_1p`, `tb_wp_randomizer` | `wp_slice_stream`, `wp_sync_levels`, `wp_ram_rw`, `wp_ram_1p_rw`, `wp_rand_example`, `wp_rand_stream`, `wp_derand_sync` |
@@ -849,7 +865,7 @@ port rules of its specification.
 - counter bank: the shortest timer interval that never overruns with grant every cycle is W + 2
   clocks (W words in the dump); worked out from the timing, no test measures it.
 - every block: `make mutants` kills in Icarus only, so it does not exercise the bound checkers,
-  except the bit synchronizer's M15 (Verilator); the `eqy` proofs run the units or the block at
+  except the bit synchronizer's M05 and M15 (Verilator); the `eqy` proofs run the units or the block at
   the parameters of each configuration (counter bank `NUM_CH` = 2, `ADDR_W` = 3).
 - all blocks: the prove tasks left on abc pdr (sby runs it with ABC's anytime schedule, whose
   time slices follow the wall clock) converge at a speed that depends on the machine's load;
@@ -900,7 +916,7 @@ port rules of its specification.
   and a stream joined mid-way may give up to 15 wrong bits before the derandomizer has
   synchronized itself; inherent in the code. No test injects a line bit error in code 6.
 - counter bank, frame synchronizer, bit synchronizer: in their layouts the router's own
-  checker, run again on the final database, reports 1, 2 and 1 markers that `make pnr`'s
+  checker, run again on the final database, reports 1, 2 and 2 markers that `make pnr`'s
   sign-off check prints but does not judge (its criterion is the router's report, 0
   violations); they were not inspected.
 - frame synchronizer: `wp_derandomizer`'s restart arm is the one line of the block's RTL that
@@ -996,11 +1012,15 @@ port rules of its specification.
   budget; `cfg_ki_shift` >= 10 is the setting for long runs on a jittery line.
 - bit synchronizer: Bi-phase data that gives boundary and mid-cell transitions equally
   (Bi-phase-L all ones or zeros, -M all ones, -S all zeros) cannot show which half is the
-  boundary: the block does not lock on it, and once locked keeps its half.
+  boundary: the block neither locks nor flips on it (that takes a lead of W/4 in a settled
+  window) and once locked keeps its half. W/8 stray or misclassed transitions in one settled
+  window (2 at W = 16) would still make the lead; no test drives that many.
 - bit synchronizer: `out_strobe`, `out_bit` and `out_clk` run whether locked or not, and only
   `stat_lock` says when the bits are good; a half-bit flip during acquisition gives one
-  garbage bit and, by reasoning, an `out_clk` phase as short as one clock in the cell it cuts
-  (`bs_outclk` measures the phases in lock only).
+  garbage bit. The 2-clock `out_clk` phases next to a flip are tested at kp 3 only
+  (`bs_flip_edges`); the specification's reasoning covers kp >= 2 at the Bi-phase rates, and a
+  probe at kp 1, 2, 3 and 5 at 16 to 32 clocks a bit (64,800 acquisitions, 43,200 more at kp 1)
+  met no phase under 2 clocks.
 - bit synchronizer: the integral gain is normalized to the rate only to a factor of two, so
   the damping at the defaults ranges over 0.5 to 0.71 (NRZ) and 0.87 to 1.22 (Bi-phase);
   worked out, not measured.
@@ -1034,21 +1054,64 @@ port rules of its specification.
   `bs_loop_filter`'s registers by hierarchical name in lemmas (not repeated as SVA), check the
   reset values only formally, and prove the frequency-term group by k-induction (abc pdr
   undecided in 100 s); loss-counter saturation is held by the proof, shown by `bs_counters`.
-- bit synchronizer: where the specification names no clock, the harnesses and checkers take
-  the design's: the flip one clock after the judged window, a transition at a sampling edge
-  not counted in the new window, a transition in a wrap's clock restarting the dropout count;
-  an integral update whose shift clock was a sampling edge is not checked.
+- bit synchronizer: `bs_loop_checker` leaves unchecked the frequency update of a transition
+  captured five clocks before a sampling edge, which "Loop filter" specifies as lost.
 - bit synchronizer: the majority filter gives transitions in consecutive clocks on a line that
   toggles at five captures in a row (outside the rated input); "NCO and bit timing" takes
   transitions two clocks apart, and `bs_formal_line_in` proves the spacing with that exception.
-- bit synchronizer: the two cases the formal harnesses found and the RTL now handles (a
-  half-bit flip at the edge that crosses the middle of the cell waits a clock; a dropout while
-  acquiring overrides a lock judged at the same edge) are reached by no simulation test; only
-  `bs_formal_nco` and `bs_formal_lock` check them.
+- bit synchronizer: a flip held because its second edge after an event would itself wrap or
+  first reach 2^31 (the rated input never gives a half cell that short), and a dropout while
+  acquiring overriding a lock judged at the same edge, are reached by no simulation test; only
+  `bs_formal_nco` and `bs_formal_lock` check them. The dropout's end-to-end timing (D - 1 bit
+  times never a dropout for the NRZ codes, a still Bi-phase line found D - 1/2 to D + 1/2 bit
+  times after its last transition) is not proved formally; the lock harness cuts the NCO and
+  the line away. `bs_dropout_margin` shows it at D = 65 (NRZ-L, RNRZ-L) and 2 (Bi-phase).
+- bit synchronizer: at a dropout of 128 or more on a line with 1/8 bit of jitter, the loop's
+  frequency wander (about 0.16 % rms at the defaults, "Loop filter") can drift the NCO by half a
+  bit over a run of D - 1 bit times, so the run holds D cells and is a dropout, and a run of D
+  can keep lock: a probe met 4 of 960 runs of 127 losing lock and 3 of 960 runs of 128 keeping
+  it at D = 128, 60 and 75 of 960 at D = 256 (none without jitter, none at D = 2, 17 and 65).
+  The specification's "D - 1 never" is stated for runs over which the NCO turns R cells, as
+  "Runs without transitions" budgets the drift; `bs_dropout_margin` runs D = 65 without jitter.
+- bit synchronizer: a probe met one false lock in 20,000 acquisitions at the defaults
+  (Bi-phase-M, 16 clocks a bit, +1 %, 1/8 bit of jitter): the first window had 29 of 32 in phase
+  and the half proven while the frequency term was -0.1 % against a +1 % line, the bits under
+  `stat_lock` did not align with the line's, and a window at 65 bit times lost lock, which was
+  found again at 131. A chance lock of this kind is what "Lock detection" allows for (the
+  defaults' reasoning); no test reaches it, and the scoreboard, which aligns at each lock, would
+  not count such bits as errors if lock fell during its 16 settling bits.
+- bit synchronizer: the scoreboard re-aligns silently at every lock; only `bs_ambiguity_stray`
+  matches each strobe in lock to the bit due at its time (Bi-phase at 16 clocks a bit and
+  slower), so a decode half a bit off is counted as wrong bits there only. `bs_ambiguity_stray`,
+  `bs_restart` and `bs_flip_edges` read the top level's `lk_flip` (no flip, and the flip
+  requests' timing); the cover points `cp_flip_after_wrap` and `cp_flip_after_mid` read the
+  NCO's flip net. `bs_restart` sees a flip after a restart by the 2-clock phase it makes.
+- bit synchronizer: the settled-window flip rule makes acquisition on a jittery Bi-phase line
+  longer: a probe of 20,000 acquisitions per code at 16 clocks a bit with 1/8 bit of jitter
+  measured a worst of 143.9 to 166.0 bit times and a 99th percentile of about 103 (limit 256;
+  without the in-phase condition 135.5 to 144.9 and 85); over 244,000 acquisitions at the
+  defaults and at kp 2 / ki 6 and kp 4 / ki 10 none took more than 256. At W = 128 (lock count
+  102) an earlier probe measured up to 257.1 bit times, and at kp 5 (ki 11 to 14) with +-1 %
+  and jitter only 61 to 66 % of acquisitions locked within 400; the 256-bit target is stated at
+  the defaults only.
+- bit synchronizer: at kp 2 / ki 6 (inside the recommended range) a probe at 16 clocks a bit,
+  +0.58 % and 1/8 bit of jitter lost lock 2 to 3 times per 10^6 locked bits per Bi-phase code,
+  the frequency term swinging to its clamp and the loop slipping half a bit; the jitter target
+  is stated and tested (`bs_jitter`) at the defaults only, where the same probe lost none.
+- bit synchronizer: `a_strobe_rate` is loose by construction: it allows the frequency term's
+  full clamp, so a loop without its frequency term passes it (the loop checker's `a_phase` and
+  `bs_offset` catch that; `bs_codes`, `bs_rates`, `bs_acquire` and `bs_freq_clamp` alone do not),
+  and at f_clk/8 a step 2^28 too large gives cells of 5.33 clocks against a least of 4. It
+  leaves unchecked the cells after a sampling edge two edges before their wrap, and its halved
+  least for Bi-phase assumes a flip is applied before the next lock (a flip waits about half a
+  cell, a window at least 16 transitions). The third case the bound was derived for (a cell of
+  45 clocks against a most of 44, Bi-phase-M at 99,992,007, kp 5, the line 0.8 % slow) was not
+  reproduced by `bs_rate_restart` or a probe of about 160,000 cells.
 - bit synchronizer: one drawn mutant is waived: M14 (the first-half sum's reset value) changes
   only bits before lock after a restart from an NRZ code into a Bi-phase code, which the
-  specification leaves undefined. M15 (the sampled line code's reset value) passes every Icarus
-  test and is killed only in Verilator, by a bound checker. The `eqy` proofs start both copies
+  specification leaves undefined. M15 (the sampled line code's reset value) and M05 (a flip at
+  a lead of exactly -W/4 missed, which only delays lock) pass every Icarus test and are killed
+  only in Verilator, by a bound checker. The `eqy` proofs start both copies
   with every flop at 0 and reset free; M29 is proved over the loop filter and lock detector
   joined (`tests/bit_sync/mutants/ bs_filter_lock_pair.v`), not the flattened top.
 - bit synchronizer: `bs_lock_edges` waits up to 512 bit times for lock (the bench's bound at
@@ -1063,13 +1126,13 @@ port rules of its specification.
   only the slow-line case runs (`bs_config_edges`, Verilator only, 131,076 clocks a bit).
   `bs_config_edges` checks kp 0 as equal to kp 1 clock for clock (not by measuring the gain)
   and dropout 0 as 256 cells to within 250 to 262 bit times.
-- payload, bit synchronizer: several checker and harness models restate the RTL's own
-  expressions term for term rather than the specification's words, so the properties built on
-  them show the RTL equal to a copy of itself: `pl_seq_checker`'s and `pl_formal_seq`'s queue
-  model (`a_start_rule`, `a_queue_count`, `a_run_flag`) and the NCO phase model of
-  `bs_loop_checker` and `bs_formal_nco` (`a_phase`, `a_wrap`, `a_mid`). The independent checks of
-  the same behaviour are `tb_fast_payload`'s job queue model and the cell-level properties (one
-  mid event and one wrap per cell, the strobe and `out_clk` rules) with the scoreboard.
+- payload: `pl_seq_checker`'s and `pl_formal_seq`'s queue model (`a_start_rule`,
+  `a_queue_count`, `a_run_flag`) restates the RTL's own expressions term for term rather than
+  the specification's words, so the properties built on it show the RTL equal to a copy of
+  itself; the independent check of the same behaviour is `tb_fast_payload`'s job queue model.
+  (The bit synchronizer's NCO model in `bs_loop_checker` and `bs_formal_nco` is written from
+  the specification's equation and event definitions, with the same state the specification
+  names: phase, step, the pending flip, the mid event seen.)
 - bit synchronizer: the mutant table's lines come from a second `shuf`: the first, whose random
   source repeated a 9-byte pattern, was set aside after its first 38 lines held none of the 132
   candidates of three units, before any fault was written (the table's header records both).
