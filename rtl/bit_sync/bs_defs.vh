@@ -39,7 +39,7 @@ localparam integer BS_WIN_W = 8;
 localparam [BS_WIN_W-1:0] BS_WIN_BASE = 8'd16;  // W at cfg_lock_window = 0
 // Bi-phase half-bit proof: the lead of one half class over the other, W/4.
 localparam [BS_WIN_W-1:0] BS_HALF_MARGIN = 8'd4;  // at cfg_lock_window = 0
-localparam integer BS_DROP_W = 9;  // mid-cell events without a transition, up to 256
+localparam integer BS_DROP_W = 9;  // counted cell events without a transition, up to 256
 localparam [BS_DROP_W-1:0] BS_DROP_ZERO = 9'd256;
 
 // Lock states, as stat_lock shows them.

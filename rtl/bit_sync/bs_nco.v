@@ -47,8 +47,8 @@ module bs_nco (
   // A flip is applied at the second edge after a wrap or mid event, so the
   // event it makes (the mid event from the first half, a wrap from the second)
   // comes two edges after the one before it and, a half cell being at least
-  // eight steps at the Bi-phase rates, at least two before the next: every
-  // out_clk phase lasts two clocks. It waits out an edge that would wrap or
+  // 7.8 steps at the Bi-phase rates, at least two before the next: every
+  // out_clk phase next to a flip lasts two clocks or more. It waits out an edge that would wrap or
   // first cross the middle by itself, so no edge is both a wrap and a mid event
   // and no cell loses its mid event; it then waits for the next event. An
   // acquisition restart drops it: the new configuration may not be Bi-phase,
