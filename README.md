@@ -531,8 +531,8 @@ Figures (targets of the specification's test plan; each test fails when its targ
   checker's `a_flip`, M15 by the loop checker's `a_cfg_biphase`), 3 proved equivalent by `eqy`
   (M10, M18, M29), 1 waived (M14; see the known issues).
 - `make pnr BLOCK=bit_sync` on the released RTL (IHP SG13G2, 20 ns clock, input and output
-  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 28
-  minutes on 2 cores of a loaded machine): 4,857 synthesized cells; worst setup slack +9.935 ns
+  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 33
+  minutes on 2 cores beside a CI run): 4,857 synthesized cells; worst setup slack +9.935 ns
   (slow) and +12.246 ns (fast), worst hold slack +0.307 ns (slow) and +0.130 ns (fast), 144
   hold buffers; 0 of 4,910 signal nets unrouted, 0 violations in the router's DRC report (its
   own checker on the final database prints 2 markers, not judged); `bs_gls_reset` and
@@ -569,16 +569,16 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit 80e3ec8, on the 8-core machine
-with nothing else running: 22.1 minutes wall; lint, elab, formal (26 harnesses, every prove
+`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit 6e121ef, on the 8-core machine
+with one layout beside it: 19.9 minutes wall; lint, elab, formal (26 harnesses, every prove
 task proved unbounded, and the formatter's `open` task bounded to depth 80, as listed),
 mutants (seven tables and four hand-made faults, each passing) and coverage (every block)
-pass; `279 passed, 0 failed` (compressor 30, counter bank 50, expander 19, formatter 27, frame
-synchronizer 45, payload 40, bit synchronizer 41, system 8, common 19). The longest runs:
-`icarus:ff_line_codes` 242 s, `verilator:bs_rates` 208 s, `verilator:bs_jitter` 204 s; the
-longest formal job `ff_formal_top` 82 s. Two earlier runs, with one and two layouts beside
-them, took 28.3 minutes (f67ca7c) and 31.6 minutes (b35cbc7). The commits after 80e3ec8 touch
-this README only. It was not timed on a 2-core machine.
+pass; `287 passed, 0 failed` (compressor 30, counter bank 50, expander 19, formatter 27, frame
+synchronizer 45, payload 40, bit synchronizer 49, system 8, common 19). The longest runs:
+`icarus:bs_ambiguity_stray` 183 s, `icarus:bs_flip_edges` 174 s, `verilator:bs_jitter` 174 s;
+the longest formal jobs `ff_formal_top` 75 s and `bs_formal_lock` 73 s. The commits after
+6e121ef change two RTL comments (lint, elab and the format check run on them) and this README.
+It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -871,7 +871,8 @@ port rules of its specification.
   time slices follow the wall clock) converge at a speed that depends on the machine's load;
   each of the released blocks' was run with 10 CPU-bound processes on its two cores and passed
   well within its limit (the slowest, `fs_formal_delivery`, 178 s of 480); the payload's and the
-  bit synchronizer's were not run under that load (they took 2 to 34 s in `make formal`). The
+  bit synchronizer's were not run under that load (their harnesses took 1 to 73 s in the CI run
+  above, the bit synchronizer's NCO and lock detector now proved by k-induction). The
   cover tasks are not sliced but are CPU-bound: under that load the formatter's took 591 s of
   its 600 s limit and `fs_formal_fsm`'s 389 s of 480; in the CI runs above the whole formatter
   harness took 82 to 96 s (230 s in a run with the cover on bitwuzla, since reverted) and
