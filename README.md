@@ -1038,13 +1038,15 @@ port rules of its specification.
 - bit synchronizer: `sys_bitsync` injects no bit errors and uses the ID-word subframe mode
   only; `sys_chain` uses one channel count and frame length per round, and Icarus runs 3 of
   its 7 rounds.
-- bit synchronizer: lines far outside the rated input (found by probes, not in the test plan):
+- bit synchronizer: lines far outside the rated input (found by probes of the release 1.0 RTL,
+  not run again on the mended lock detector and NCO, not in the test plan):
   a line toggling every 2 to 3 clocks at the lowest rate, kp read as 1, held the NCO phase
   near 0 for 6.5 million clocks with no cell end and no `out_strobe` while `stat_lock` stayed
   1; random NRZ-L at 4 clocks per bit into a block programmed for 160 gave 751 strobes in
   400,000 clocks (2,500 expected), 300 clocks of lock and one loss. The port checker's
-  `a_strobe_rate` fails on both. The release's claims hold for lines within the specification's
-  rates, offsets and jitter; the integrate sums' hold at +-(2^20 - 1) (`bs_integrate.v` lines
+  `a_strobe_rate` failed on both (with its earlier bound; not run again with the bound derived
+  from the loop). The release's claims are for lines within the specification's rates,
+  offsets and jitter (the items above say what probes found there); the integrate sums' hold at +-(2^20 - 1) (`bs_integrate.v` lines
   53 and 55, the two branches coverage does not reach) is reached only by such lines.
 - bit synchronizer: the formal harnesses are cut at unit boundaries, and their assumptions are
   other harnesses' properties or follow from them by reasoning, not one proof. No harness
