@@ -732,7 +732,9 @@ test                    what it does
 
 The bound checkers (Verilator builds) assert: ``bs_loop_checker``: the
 filtered level and its transitions, the sampled configuration with its clamps,
-the phase equation with one mid event and one wrap per cell, the detector's
+the phase equation with its flip rule (a flip only at the second edge after
+an event, its event two edges after the one before it, none at or after a
+restart until requested again), one mid event and one wrap per cell, the detector's
 classes, the proportional step, the frequency term's update and clamp, lock
 only after a full window; ``bs_port_checker``: the strobe two edges after each
 wrap and one per ``out_clk`` rise, ``out_bit`` and ``out_data`` loaded only
