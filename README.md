@@ -15,7 +15,7 @@ uses three blocks through their top modules and file lists).
 | formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in seven line codes | `doc/formatter.rst` | release 1.0 |
 | frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | release 1.0 |
 | payload subsystem | `fast_payload` | counter bank, accumulation memory on an SRAM macro, compressor, packetizer, code FIFO and formatter on one clock: pulses in, telemetry line out | `doc/payload.rst` | first version, layout open |
-| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.1 |
+| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.1, one data corruption open (known issues) |
 | shared wrappers | -- | reset and bit synchronizers, stream slice, 1R1W and one-port RAMs, RNRZ-L randomizer and derandomizer | `doc/common.rst` | used by the blocks |
 
 "Release 1.0" means: all the block's features, its specification, RTL, lint and elab clean,
@@ -476,9 +476,10 @@ filter, NCO, integrate and dump, decoder, lock detector, the top level and the s
 `wp_reset_sync`, `wp_sync_bit` and `wp_derandomizer`), the specification, the tests, the formal
 harnesses of `formal/bit_sync/`, the mutant table of `tests/bit_sync/mutants/` and the flow
 settings. None of its known issues is a hang for a line within the specification's rates,
-offsets and jitter; one is a false lock that a probe met once in 20,000 acquisitions at rated
-input, which the lock detector's window of transitions allows by chance ("Lock detection", the
-defaults' reasoning); the known issues say what probes found inside and outside them.
+offsets and jitter, but one is a data corruption there, open: a half-bit slip after a lock
+declared while the loop pulls in, which a probe met once in 60,000 acquisitions (the known
+issues); so the release's "no known data corruption" does not hold for that case. The known
+issues say what probes found inside and outside the rated input.
 
 Figures (targets of the specification's test plan; each test fails when its target is missed):
 
@@ -1076,13 +1077,21 @@ port rules of its specification.
   it at D = 128, 60 and 75 of 960 at D = 256 (none without jitter, none at D = 2, 17 and 65).
   The specification's "D - 1 never" is stated for runs over which the NCO turns R cells, as
   "Runs without transitions" budgets the drift; `bs_dropout_margin` runs D = 65 without jitter.
-- bit synchronizer: a probe met one false lock in 20,000 acquisitions at the defaults
-  (Bi-phase-M, 16 clocks a bit, +1 %, 1/8 bit of jitter): the first window had 29 of 32 in phase
-  and the half proven while the frequency term was -0.1 % against a +1 % line, the bits under
-  `stat_lock` did not align with the line's, and a window at 65 bit times lost lock, which was
-  found again at 131. A chance lock of this kind is what "Lock detection" allows for (the
-  defaults' reasoning); no test reaches it, and the scoreboard, which aligns at each lock, would
-  not count such bits as errors if lock fell during its 16 settling bits.
+- bit synchronizer, a data corruption at rated input (open): lock can be declared from the
+  first window while the loop is still pulling in, and the loop can then slip half a bit with
+  `stat_lock` high. A probe met it once in 60,000 acquisitions at the defaults (Bi-phase-M, 16
+  clocks a bit, the line at +1 %, 1/8 bit of jitter; 0 in 40,000 on the release 1.0 RTL, which
+  does not tell the two apart): the window ending at 20.5 bit times had 29 of 32 in phase and the
+  half proven while the frequency term was -0.1 % against the +1 % line; transitions beyond the
+  fold's 1/4 bit were then read against the other half, the term ran to -1.3 % and the NCO
+  slipped half a bit at about 32 bit times; the bits under `stat_lock` were wrong from there to
+  a loss at 65, and lock came back, right, at 108.9. "Loop filter"'s capture analysis (a step on
+  a settled loop, "pulls in without a cycle slip") leaves out this start-up transient, and no
+  rule holds lock back until the frequency term settles; the `bs_jitter` target is missed in
+  such a case. Not mended: a rule such as two good windows, or a settled frequency term, before
+  lock changes every lock time of the test plan and was not tried. No test reaches it; the
+  scoreboard, which aligns at each lock, would not count such bits as errors if lock fell
+  during its 16 settling bits.
 - bit synchronizer: the scoreboard re-aligns silently at every lock; only `bs_ambiguity_stray`
   matches each strobe in lock to the bit due at its time (Bi-phase at 16 clocks a bit and
   slower), so a decode half a bit off is counted as wrong bits there only. `bs_ambiguity_stray`,
