@@ -570,16 +570,16 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit 6e121ef, on the 8-core machine
-with one layout beside it: 19.9 minutes wall; lint, elab, formal (26 harnesses, every prove
-task proved unbounded, and the formatter's `open` task bounded to depth 80, as listed),
-mutants (seven tables and four hand-made faults, each passing) and coverage (every block)
-pass; `287 passed, 0 failed` (compressor 30, counter bank 50, expander 19, formatter 27, frame
-synchronizer 45, payload 40, bit synchronizer 49, system 8, common 19). The longest runs:
-`icarus:bs_ambiguity_stray` 183 s, `icarus:bs_flip_edges` 174 s, `verilator:bs_jitter` 174 s;
-the longest formal jobs `ff_formal_top` 75 s and `bs_formal_lock` 73 s. The commits after
-6e121ef change two RTL comments (lint, elab and the format check run on them) and this README.
-It was not timed on a 2-core machine.
+`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit d12ed1e, on the 8-core machine
+with a probe of two simulators beside it for its first minutes: 14.3 minutes wall; lint, elab,
+formal (26 harnesses, every prove task proved unbounded, and the formatter's `open` task
+bounded to depth 80, as listed), mutants (seven tables and four hand-made faults, each passing)
+and coverage (every block) pass; `287 passed, 0 failed` (compressor 30, counter bank 50,
+expander 19, formatter 27, frame synchronizer 45, payload 40, bit synchronizer 49, system 8,
+common 19). The longest runs: `icarus:bs_ambiguity_stray` 109 s, `icarus:bs_flip_edges` 108 s,
+`verilator:bs_jitter` 106 s; the longest formal jobs `ff_formal_top` 52 s and `bs_formal_lock`
+46 s. An earlier run, of 6e121ef with a layout beside it, took 19.9 minutes with the same
+result. The commits after d12ed1e touch this README only. It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
