@@ -872,7 +872,7 @@ port rules of its specification.
   time slices follow the wall clock) converge at a speed that depends on the machine's load;
   each of the released blocks' was run with 10 CPU-bound processes on its two cores and passed
   well within its limit (the slowest, `fs_formal_delivery`, 178 s of 480); the payload's and the
-  bit synchronizer's were not run under that load (their harnesses took 1 to 73 s in the CI run
+  bit synchronizer's were not run under that load (their harnesses took 1 to 73 s in the CI runs
   above, the bit synchronizer's NCO and lock detector now proved by k-induction). The
   cover tasks are not sliced but are CPU-bound: under that load the formatter's took 591 s of
   its 600 s limit and `fs_formal_fsm`'s 389 s of 480; in the CI runs above the whole formatter
