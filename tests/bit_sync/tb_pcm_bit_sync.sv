@@ -557,6 +557,19 @@ module tb_pcm_bit_sync;
     if (tb_lock_bits > tb_worst_lock) tb_worst_lock = tb_lock_bits;
   endtask
 
+  // A restart pulse of one clock with the line running on: the scoreboard aligns afresh, and lock
+  // must come within the limit of bit times from the clock after the restart.
+  task automatic restart_and_lock(input integer limit_bits, input string what);
+    @(negedge clk);
+    restart = 1'b1;
+    @(negedge clk);
+    restart = 1'b0;
+    u_sb.sb_clear();
+    u_sb.sb_arm(SETTLE_BITS);
+    tb_first_ps = $realtime;
+    wait_lock(limit_bits, what);
+  endtask
+
   // Lets the line run for a number of generated bits.
   task automatic run_bits(input integer bits);
     integer target;
@@ -1101,14 +1114,7 @@ module tb_pcm_bit_sync;
     u_sb.sb_stop();
     run_bits(20);
     cfg_line_code = CODE_NRZS;
-    @(negedge clk);
-    restart = 1'b1;
-    @(negedge clk);
-    restart = 1'b0;
-    u_sb.sb_clear();
-    u_sb.sb_arm(SETTLE_BITS);
-    tb_first_ps = $realtime;
-    wait_lock(LOCK_LIMIT, "restart while acquiring");
+    restart_and_lock(LOCK_LIMIT, "restart while acquiring");
     run_bits(200);
     check_clean("restart while acquiring");
     if (stat_lock_losses != 16'd0) tb_fail("restart_counted_as_loss");
@@ -1694,14 +1700,7 @@ module tb_pcm_bit_sync;
         case_begin(code, inc_of_clocks(clocks), code, offset, 0.125, 0);
         u_sb.sb_stop();
         cfg_dropout_bits = MARGIN_BIPHASE_DROPOUT[7:0];
-        @(negedge clk);
-        restart = 1'b1;
-        @(negedge clk);
-        restart = 1'b0;
-        u_sb.sb_clear();
-        u_sb.sb_arm(SETTLE_BITS);
-        tb_first_ps = $realtime;
-        wait_lock(LOCK_LIMIT, "dropout 2, Bi-phase");
+        restart_and_lock(LOCK_LIMIT, "dropout 2, Bi-phase");
         losses_before = stat_lock_losses;
         checked       = 0;
         errors        = 0;
@@ -1776,14 +1775,7 @@ module tb_pcm_bit_sync;
       case_begin(code, 32'h1000_0000, code, 0.01, 0.0, 0);
       u_sb.sb_stop();
       cfg_dropout_bits = MARGIN_DROPOUT[7:0];
-      @(negedge clk);
-      restart = 1'b1;
-      @(negedge clk);
-      restart = 1'b0;
-      u_sb.sb_clear();
-      u_sb.sb_arm(SETTLE_BITS);
-      tb_first_ps = $realtime;
-      wait_lock(LOCK_LIMIT, "dropout 65");
+      restart_and_lock(LOCK_LIMIT, "dropout 65");
       run_bits(300);
       check_clean("300 bits of random data before the runs");
       perf_line("before_runs");
