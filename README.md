@@ -579,7 +579,9 @@ expander 19, formatter 27, frame synchronizer 45, payload 40, bit synchronizer 4
 common 19). The longest runs: `icarus:bs_ambiguity_stray` 109 s, `icarus:bs_flip_edges` 108 s,
 `verilator:bs_jitter` 106 s; the longest formal jobs `ff_formal_top` 52 s and `bs_formal_lock`
 46 s. An earlier run, of 6e121ef with a layout beside it, took 19.9 minutes with the same
-result. The commits after d12ed1e touch this README only. It was not timed on a 2-core machine.
+result. The commits after d12ed1e touch this README and fold three copies of a restart-and-lock
+sequence of the bit synchronizer's bench into one task (`bs_restart` and `bs_dropout_margin`
+run again in Icarus and Verilator: the same figures). It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
