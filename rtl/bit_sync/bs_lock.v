@@ -1,6 +1,7 @@
 // bs_lock.v: PCM bit synchronizer lock detector.
-// Counts in-phase transitions over a window of transitions, resolves the
-// Bi-phase half-bit ambiguity from the transition classes, times dropouts in
+// Counts in-phase transitions and sums their errors over a window of
+// transitions, resolves the Bi-phase half-bit ambiguity from the transition
+// classes once the loop has settled, times dropouts in
 // cell events half a bit from the code's transitions, keeps the lock state and
 // the lock-loss counter, and issues each acquisition restart, at which the
 // configuration is sampled.
@@ -13,11 +14,13 @@ module bs_lock (
     input  wire        lf_tr_valid,
     input  wire        lf_tr_inphase,
     input  wire        lf_tr_mid,
+    input  wire [ 7:0] lf_tr_err,
     input  wire        nc_wrap,
     input  wire        nc_mid,
     // Sampled configuration
     input  wire [ 2:0] cf_code,
     input  wire        cf_biphase,
+    input  wire [ 3:0] cf_kp_shift,
     input  wire [ 1:0] cf_lock_window,
     input  wire [ 7:0] cf_lock_count,
     input  wire [ 7:0] cf_unlock_count,
@@ -32,41 +35,53 @@ module bs_lock (
 
   `include "bs_defs.vh"
 
-  reg                   lk_first_q;
-  reg                   lk_event_q;
-  reg                   lk_state_q;
-  reg                   lk_flip_q;
-  reg  [BS_COUNT_W-1:0] lk_losses_q;
-  reg  [  BS_WIN_W-1:0] lk_count_q;
-  reg  [  BS_WIN_W-1:0] lk_inphase_q;
-  reg  [  BS_WIN_W-1:0] lk_boundary_q;
-  reg  [  BS_WIN_W-1:0] lk_mid_q;
-  reg                   lk_win_done_q;
-  reg  [  BS_WIN_W-1:0] lk_win_inphase_q;
-  reg  [  BS_WIN_W-1:0] lk_win_boundary_q;
-  reg  [  BS_WIN_W-1:0] lk_win_mid_q;
-  reg  [ BS_DROP_W-1:0] lk_quiet_q;
+  reg                     lk_first_q;
+  reg  [  BS_SINCE_W-1:0] lk_since_q;
+  reg                     lk_event_q;
+  reg                     lk_state_q;
+  reg                     lk_flip_q;
+  reg  [  BS_COUNT_W-1:0] lk_losses_q;
+  reg  [    BS_WIN_W-1:0] lk_count_q;
+  reg  [    BS_WIN_W-1:0] lk_inphase_q;
+  reg  [    BS_WIN_W-1:0] lk_boundary_q;
+  reg  [    BS_WIN_W-1:0] lk_mid_q;
+  reg  [BS_ERR_SUM_W-1:0] lk_err_sum_q;
+  reg                     lk_win_done_q;
+  reg  [    BS_WIN_W-1:0] lk_win_inphase_q;
+  reg  [    BS_WIN_W-1:0] lk_win_boundary_q;
+  reg  [    BS_WIN_W-1:0] lk_win_mid_q;
+  reg  [BS_ERR_SUM_W-1:0] lk_win_err_sum_q;
+  reg  [   BS_DROP_W-1:0] lk_quiet_q;
 
-  wire                  lk_restart_c;
-  wire [  BS_WIN_W-1:0] lk_window_c;
-  wire [  BS_WIN_W-1:0] lk_count_next_c;
-  wire [  BS_WIN_W-1:0] lk_inphase_next_c;
-  wire [  BS_WIN_W-1:0] lk_boundary_next_c;
-  wire [  BS_WIN_W-1:0] lk_mid_next_c;
-  wire                  lk_last_c;
-  wire [  BS_WIN_W-1:0] lk_always_c;
-  wire [  BS_WIN_W-1:0] lk_other_c;
-  wire [  BS_WIN_W-1:0] lk_margin_c;
-  wire                  lk_misaligned_c;
-  wire                  lk_aligned_c;
-  wire                  lk_settled_c;
-  wire                  lk_good_c;
-  wire                  lk_poor_c;
-  wire                  lk_quiet_event_c;
-  wire [ BS_DROP_W-1:0] lk_quiet_next_c;
-  wire                  lk_dropout_c;
-  wire                  lk_judge_c;
-  wire                  lk_loss_c;
+  wire                    lk_restart_c;
+  wire [    BS_WIN_W-1:0] lk_window_c;
+  wire [    BS_WIN_W-1:0] lk_count_next_c;
+  wire [    BS_WIN_W-1:0] lk_inphase_next_c;
+  wire [    BS_WIN_W-1:0] lk_boundary_next_c;
+  wire [    BS_WIN_W-1:0] lk_mid_next_c;
+  wire [BS_ERR_SUM_W-1:0] lk_err_sum_next_c;
+  wire [BS_ERR_SUM_W-1:0] lk_mean_limit_c;
+  wire                    lk_mean_ok_c;
+  wire                    lk_pulled_in_c;
+  wire [BS_ERR_SUM_W-1:0] lk_neg_limit_c;
+  wire                    lk_sum_low_c;
+  wire                    lk_sum_high_c;
+  reg  [             1:0] lk_mean_shift_c;
+  wire                    lk_last_c;
+  wire [    BS_WIN_W-1:0] lk_always_c;
+  wire [    BS_WIN_W-1:0] lk_other_c;
+  wire [    BS_WIN_W-1:0] lk_margin_c;
+  wire                    lk_misaligned_c;
+  wire                    lk_aligned_c;
+  wire                    lk_settled_c;
+  wire [    BS_WIN_W+1:0] lk_out_twice_c;
+  wire                    lk_good_c;
+  wire                    lk_poor_c;
+  wire                    lk_quiet_event_c;
+  wire [   BS_DROP_W-1:0] lk_quiet_next_c;
+  wire                    lk_dropout_c;
+  wire                    lk_judge_c;
+  wire                    lk_loss_c;
 
   // Every source of a fresh acquisition: the port at once, reset release and
   // the loop's own events a clock after they are found.
@@ -77,25 +92,62 @@ module bs_lock (
   assign lk_inphase_next_c = lk_inphase_q + {7'd0, lf_tr_inphase};
   assign lk_boundary_next_c = lk_boundary_q + {7'd0, ~lf_tr_mid};
   assign lk_mid_next_c = lk_mid_q + {7'd0, lf_tr_mid};
+  assign lk_err_sum_next_c = lk_err_sum_q +
+      {{(BS_ERR_SUM_W - BS_ERR_W) {lf_tr_err[BS_ERR_W-1]}}, lf_tr_err};
   assign lk_last_c = lf_tr_valid & (lk_count_next_c == lk_window_c);
 
   // The half that always carries a transition: mid-cell for Bi-phase-L, the
   // boundary for -M and -S. Random data puts about twice as many transitions
   // there as in the other half; data that gives both halves alike (Bi-phase-L
   // all ones, say) puts as many in each. A half is proven, or found half a bit
-  // off, only by a lead of W/4 transitions, which a stray transition or one
-  // classed at the quarter-bit border (each moving the lead by 2) cannot make.
+  // off, only by a lead of W/4 transitions that misclassing cannot make: only
+  // an out-of-phase transition can be classed against the wrong half, each
+  // moving the lead by 2 and a stray by 1, so on data that gives both halves
+  // alike the lead stays within 2 x (W - in-phase count) + 1.
   assign lk_always_c = (cf_code == BS_CODE_BIPHL) ? lk_win_mid_q : lk_win_boundary_q;
   assign lk_other_c = (cf_code == BS_CODE_BIPHL) ? lk_win_boundary_q : lk_win_mid_q;
   assign lk_margin_c = BS_HALF_MARGIN << cf_lock_window;
-  // Counts are at most W = 128 and the margin at most 32: no carry out of 8 bits.
-  assign lk_misaligned_c = cf_biphase & (lk_other_c >= lk_always_c + lk_margin_c);
-  assign lk_aligned_c = ~cf_biphase | (lk_always_c >= lk_other_c + lk_margin_c);
+  assign lk_out_twice_c = {1'b0, lk_window_c - lk_win_inphase_q, 1'b0} + 10'd2;
+  // Counts are at most W = 128 and the margin at most 32: no carry out of 8
+  // bits; the bound is at most 258, compared in 10 bits.
+  assign lk_misaligned_c = cf_biphase & (lk_other_c >= lk_always_c + lk_margin_c) &
+      ({2'b00, lk_other_c} >= {2'b00, lk_always_c} + lk_out_twice_c);
+  assign lk_aligned_c = ~cf_biphase | ((lk_always_c >= lk_other_c + lk_margin_c) &
+      ({2'b00, lk_always_c} >= {2'b00, lk_other_c} + lk_out_twice_c));
   // The classes are read only from a settled loop (the in-phase count for
   // lock): while it pulls in, transitions near the quarter-bit border are
   // classed either way, and a flip taken then could be a wrong one.
   assign lk_settled_c = (lk_win_inphase_q >= cf_lock_count);
-  assign lk_good_c = lk_settled_c & lk_aligned_c;
+  // Lock also needs the loop on the line's rate. A loop whose frequency term
+  // lags the line by d holds it through the proportional term, with a standing
+  // phase error of d / (D Kp) that a lucky window's in-phase count can hide;
+  // declared locked, it goes on pulling and can slip half a bit. So the
+  // window's mean proportional step, Kp times its mean error, must lie within
+  // 1/64 of the detector's half range: the error sum within W x 16 x 2^(kp-3)
+  // (1/16 bit NRZ, 1/32 bit Bi-phase at kp 3). Below kp 3 the limit of kp 3
+  // stands, as the jitter's own scatter of the mean allows no less; from kp 6
+  // it refuses only a window whose every sample is the least (no transition in
+  // phase). At most 2048 x 8: the sum and the limit fit 16 bits.
+  always @* begin
+    case (cf_kp_shift)
+      4'd0, 4'd1, 4'd2, 4'd3: lk_mean_shift_c = 2'd0;
+      4'd4:                   lk_mean_shift_c = 2'd1;
+      4'd5:                   lk_mean_shift_c = 2'd2;
+      default:                lk_mean_shift_c = 2'd3;
+    endcase
+  end
+  assign lk_mean_limit_c = (BS_MEAN_LIMIT << cf_lock_window) << lk_mean_shift_c;
+  assign lk_neg_limit_c = ~lk_mean_limit_c + 16'd1;
+  assign lk_sum_low_c = $signed(lk_win_err_sum_q) < $signed(lk_mean_limit_c);
+  assign lk_sum_high_c = $signed(lk_win_err_sum_q) > $signed(lk_neg_limit_c);
+  assign lk_mean_ok_c = lk_sum_low_c & lk_sum_high_c;
+  // The first 32 transitions after an acquisition restart span the loop's
+  // pull-in: twice its settling time constant at kp 3, which is 2/Kp
+  // transitions for either code family. A window that ends within them can
+  // look settled while the frequency term is still far from the line's rate,
+  // so it never gives lock.
+  assign lk_pulled_in_c = (lk_since_q > BS_PULLIN_TRANSITIONS);
+  assign lk_good_c = lk_pulled_in_c & lk_settled_c & lk_mean_ok_c & lk_aligned_c;
   assign lk_poor_c = (lk_win_inphase_q < cf_unlock_count) | lk_misaligned_c;
 
   // Dropout: the given number of cell events with no transition between them,
@@ -116,6 +168,7 @@ module bs_lock (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lk_first_q        <= 1'b1;
+      lk_since_q        <= {BS_SINCE_W{1'b0}};
       lk_event_q        <= 1'b0;
       lk_state_q        <= BS_ACQUIRE;
       lk_flip_q         <= 1'b0;
@@ -124,13 +177,21 @@ module bs_lock (
       lk_inphase_q      <= {BS_WIN_W{1'b0}};
       lk_boundary_q     <= {BS_WIN_W{1'b0}};
       lk_mid_q          <= {BS_WIN_W{1'b0}};
+      lk_err_sum_q      <= {BS_ERR_SUM_W{1'b0}};
       lk_win_done_q     <= 1'b0;
       lk_win_inphase_q  <= {BS_WIN_W{1'b0}};
       lk_win_boundary_q <= {BS_WIN_W{1'b0}};
       lk_win_mid_q      <= {BS_WIN_W{1'b0}};
+      lk_win_err_sum_q  <= {BS_ERR_SUM_W{1'b0}};
       lk_quiet_q        <= {BS_DROP_W{1'b0}};
     end else begin
-      lk_first_q    <= 1'b0;
+      lk_first_q <= 1'b0;
+      // Transitions since the restart, held once past the pull-in span.
+      if (lk_restart_c) begin
+        lk_since_q <= {BS_SINCE_W{1'b0}};
+      end else if (lf_tr_valid & ~lk_pulled_in_c) begin
+        lk_since_q <= lk_since_q + 6'd1;
+      end
       // A loss in lock, or a dropout while acquiring, restarts acquisition at the
       // next edge.
       lk_event_q    <= lk_loss_c | (lk_dropout_c & (lk_state_q == BS_ACQUIRE) & ~lk_restart_c);
@@ -144,16 +205,19 @@ module bs_lock (
         lk_inphase_q  <= {BS_WIN_W{1'b0}};
         lk_boundary_q <= {BS_WIN_W{1'b0}};
         lk_mid_q      <= {BS_WIN_W{1'b0}};
+        lk_err_sum_q  <= {BS_ERR_SUM_W{1'b0}};
       end else if (lf_tr_valid) begin
         lk_count_q    <= lk_count_next_c;
         lk_inphase_q  <= lk_inphase_next_c;
         lk_boundary_q <= lk_boundary_next_c;
         lk_mid_q      <= lk_mid_next_c;
+        lk_err_sum_q  <= lk_err_sum_next_c;
       end
       if (lk_last_c) begin
         lk_win_inphase_q  <= lk_inphase_next_c;
         lk_win_boundary_q <= lk_boundary_next_c;
         lk_win_mid_q      <= lk_mid_next_c;
+        lk_win_err_sum_q  <= lk_err_sum_next_c;
       end
 
       // A transition in a counted event's clock clears the count: that event is

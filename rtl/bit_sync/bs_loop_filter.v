@@ -2,6 +2,7 @@
 // The NCO phase at each transition is the phase error (folded onto the half bit
 // for Bi-phase); a proportional shift of it steps the phase once, an integral
 // shift of it moves the frequency term, which is clamped to the capture range.
+// Each transition goes to the lock detector classed, with a coarse error sample.
 
 module bs_loop_filter (
     input  wire        clk,
@@ -22,7 +23,8 @@ module bs_loop_filter (
     // Each transition, classed for the lock detector
     output wire        lf_tr_valid,
     output wire        lf_tr_inphase,
-    output wire        lf_tr_mid
+    output wire        lf_tr_mid,
+    output wire [ 7:0] lf_tr_err
 );
 
   `include "bs_defs.vh"
@@ -31,6 +33,7 @@ module bs_loop_filter (
   reg                   lf_tr_valid_q;
   reg                   lf_tr_inphase_q;
   reg                   lf_tr_mid_q;
+  reg  [  BS_ERR_W-1:0] lf_tr_err_q;
   reg  [BS_PHASE_W-1:0] lf_pcorr_q;
   reg  [BS_PHASE_W-1:0] lf_icorr_q;
   reg                   lf_icorr_valid_q;
@@ -39,6 +42,7 @@ module bs_loop_filter (
 
   wire [BS_PHASE_W-1:0] lf_err_c;
   wire                  lf_inphase_c;
+  wire [  BS_ERR_W-1:0] lf_err_sample_c;
   wire [BS_PHASE_W-1:0] lf_err_inv_c;
   wire [BS_PHASE_W-1:0] lf_pshift_c;
   wire [BS_PHASE_W-1:0] lf_ishift_c;
@@ -55,6 +59,9 @@ module bs_loop_filter (
   // In phase: within half the detector's range (1/4 bit NRZ, 1/8 bit Bi-phase).
   assign lf_inphase_c = cf_biphase ? (nc_phase[30] == nc_phase[29]) :
       (nc_phase[31] == nc_phase[30]);
+  // The error's top bits with the detector's half range at 128 (1/2 bit NRZ,
+  // 1/4 bit Bi-phase), so the lock detector's mean limit is one figure for both.
+  assign lf_err_sample_c = cf_biphase ? nc_phase[30:23] : nc_phase[31:24];
 
   // -(e >>> s) taken as ~e >>> s: one unit of bias, no carry chain.
   assign lf_err_inv_c = ~lf_err_q;
@@ -83,6 +90,7 @@ module bs_loop_filter (
       lf_tr_valid_q    <= 1'b0;
       lf_tr_inphase_q  <= 1'b0;
       lf_tr_mid_q      <= 1'b0;
+      lf_tr_err_q      <= {BS_ERR_W{1'b0}};
       lf_pcorr_q       <= {BS_PHASE_W{1'b0}};
       lf_icorr_q       <= {BS_PHASE_W{1'b0}};
       lf_icorr_valid_q <= 1'b0;
@@ -95,6 +103,7 @@ module bs_loop_filter (
         lf_err_q        <= lf_err_c;
         lf_tr_inphase_q <= lf_inphase_c;
         lf_tr_mid_q     <= nc_phase[31] ^ nc_phase[30];
+        lf_tr_err_q     <= lf_err_sample_c;
       end
       // Stage 2: both shifts; the phase step is zero in every other clock, so
       // the NCO adds it without a select.
@@ -116,5 +125,6 @@ module bs_loop_filter (
   assign lf_tr_valid   = lf_tr_valid_q;
   assign lf_tr_inphase = lf_tr_inphase_q;
   assign lf_tr_mid     = lf_tr_mid_q;
+  assign lf_tr_err     = lf_tr_err_q;
 
 endmodule

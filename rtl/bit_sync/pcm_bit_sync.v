@@ -51,6 +51,7 @@ module pcm_bit_sync (
   wire        lf_tr_valid;
   wire        lf_tr_inphase;
   wire        lf_tr_mid;
+  wire [ 7:0] lf_tr_err;
 
   wire [31:0] nc_phase;
   wire        nc_wrap;
@@ -118,7 +119,8 @@ module pcm_bit_sync (
       .lf_freq      (lf_freq),
       .lf_tr_valid  (lf_tr_valid),
       .lf_tr_inphase(lf_tr_inphase),
-      .lf_tr_mid    (lf_tr_mid)
+      .lf_tr_mid    (lf_tr_mid),
+      .lf_tr_err    (lf_tr_err)
   );
 
   bs_nco u_nco (
@@ -173,10 +175,12 @@ module pcm_bit_sync (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
+      .lf_tr_err       (lf_tr_err),
       .nc_wrap         (nc_wrap),
       .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
+      .cf_kp_shift     (cf_kp_shift),
       .cf_lock_window  (cf_lock_window),
       .cf_lock_count   (cf_lock_count),
       .cf_unlock_count (cf_unlock_count),
