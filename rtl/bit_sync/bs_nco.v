@@ -1,7 +1,8 @@
 // bs_nco.v: PCM bit synchronizer numerically controlled oscillator.
 // A 32-bit phase turns once per bit cell at inc plus the frequency term, takes
 // the proportional phase steps and the half-bit flip, and marks each cell's
-// end (wrap) and its middle (mid) as registered events.
+// end (wrap) and its middle (mid) as registered events, and gives the bit
+// decision the quarter of the half cell that each clock's sample stands for.
 
 module bs_nco (
     input  wire        clk,
@@ -15,6 +16,7 @@ module bs_nco (
     input  wire        lk_restart,
     // Phase and cell events
     output wire [31:0] nc_phase,
+    output wire [ 1:0] nc_phase_band,
     output wire        nc_wrap,
     output wire        nc_mid
 );
@@ -36,6 +38,7 @@ module bs_nco (
   wire [BS_PHASE_W-1:0] nc_phase_d;
   wire                  nc_wrap_c;
   wire                  nc_mid_c;
+  wire [BS_PHASE_W-2:0] nc_centre_c;
 
   // Phase step and frequency term are signed; the sum never goes below zero
   // (each step is -Kp times the distance it corrects), so a carry out of 32
@@ -62,6 +65,14 @@ module bs_nco (
   // mid event makes no second one.
   assign nc_mid_c = nc_phase_d[BS_PHASE_W-1] & ~nc_mid_done_q & ~nc_wrap_c;
 
+  // A clock's sample stands for the middle of its clock period, half a step
+  // past the phase of the clock: the detector reads each transition in the
+  // first clock that shows it, so in lock the boundary lags the line's
+  // transitions by half a clock on average, and the decision's counted band
+  // is placed on the line's cells, not on the NCO's. Bits 30 and 29 are all
+  // the band needs; the carry into bit 31 is dropped.
+  assign nc_centre_c = nc_phase_q[BS_PHASE_W-2:0] + nc_step_q[BS_PHASE_W-1:1];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nc_phase_q     <= {BS_PHASE_W{1'b0}};
@@ -87,8 +98,9 @@ module bs_nco (
     end
   end
 
-  assign nc_phase = nc_phase_q;
-  assign nc_wrap  = nc_wrap_q;
-  assign nc_mid   = nc_mid_q;
+  assign nc_phase      = nc_phase_q;
+  assign nc_phase_band = nc_centre_c[BS_PHASE_W-2:BS_PHASE_W-3];
+  assign nc_wrap       = nc_wrap_q;
+  assign nc_mid        = nc_mid_q;
 
 endmodule

@@ -54,6 +54,7 @@ module pcm_bit_sync (
   wire [ 7:0] lf_tr_err;
 
   wire [31:0] nc_phase;
+  wire [ 1:0] nc_phase_band;
   wire        nc_wrap;
   wire        nc_mid;
 
@@ -124,31 +125,33 @@ module pcm_bit_sync (
   );
 
   bs_nco u_nco (
-      .clk       (clk),
-      .rst_n     (rs_rst_n),
-      .cf_inc    (cf_inc),
-      .lf_freq   (lf_freq),
-      .lf_pcorr  (lf_pcorr),
-      .lk_flip   (lk_flip),
-      .lk_restart(lk_restart),
-      .nc_phase  (nc_phase),
-      .nc_wrap   (nc_wrap),
-      .nc_mid    (nc_mid)
+      .clk          (clk),
+      .rst_n        (rs_rst_n),
+      .cf_inc       (cf_inc),
+      .lf_freq      (lf_freq),
+      .lf_pcorr     (lf_pcorr),
+      .lk_flip      (lk_flip),
+      .lk_restart   (lk_restart),
+      .nc_phase     (nc_phase),
+      .nc_phase_band(nc_phase_band),
+      .nc_wrap      (nc_wrap),
+      .nc_mid       (nc_mid)
   );
 
   bs_integrate u_integrate (
-      .clk         (clk),
-      .rst_n       (rs_rst_n),
-      .li_level    (li_level),
-      .nc_wrap     (nc_wrap),
-      .nc_mid      (nc_mid),
-      .cf_biphase  (cf_biphase),
-      .id_valid    (id_valid),
-      .id_level    (id_level),
-      .id_soft     (id_soft),
-      .id_head     (id_head),
-      .id_head_prev(id_head_prev),
-      .id_mid      (id_mid)
+      .clk          (clk),
+      .rst_n        (rs_rst_n),
+      .li_level     (li_level),
+      .nc_phase_band(nc_phase_band),
+      .nc_wrap      (nc_wrap),
+      .nc_mid       (nc_mid),
+      .cf_biphase   (cf_biphase),
+      .id_valid     (id_valid),
+      .id_level     (id_level),
+      .id_soft      (id_soft),
+      .id_head      (id_head),
+      .id_head_prev (id_head_prev),
+      .id_mid       (id_mid)
   );
 
   bs_decoder u_decoder (
