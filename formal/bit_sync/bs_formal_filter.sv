@@ -1,7 +1,7 @@
 // bs_formal_filter.sv: formal harness for bs_config and bs_loop_filter from reset, every input
 // free (configuration ports, sampling edge, transitions, NCO phase). Proves the specification's
-// "Phase detector" and "Loop filter": each transition's error and classes, the proportional step,
-// the frequency term's update with their pipeline timing, and the term inside its clamp inc/64.
+// "Phase detector" and "Loop filter": each transition's error, classes and error sample, the
+// proportional step, the frequency term's update with their timing, and its clamp inc/64.
 // BS_FORMAL_DETECTOR and BS_FORMAL_FREQ select the property groups of the .sby file's tasks.
 module bs_formal_filter (
     input wire        clk,
@@ -31,6 +31,7 @@ module bs_formal_filter (
   wire        lf_tr_valid;
   wire        lf_tr_inphase;
   wire        lf_tr_mid;
+  wire [ 7:0] lf_tr_err;
 
   // The lock settings do not reach the loop filter: tied off.
   bs_config u_config (
@@ -71,7 +72,8 @@ module bs_formal_filter (
       .lf_freq      (lf_freq),
       .lf_tr_valid  (lf_tr_valid),
       .lf_tr_inphase(lf_tr_inphase),
-      .lf_tr_mid    (lf_tr_mid)
+      .lf_tr_mid    (lf_tr_mid),
+      .lf_tr_err    (lf_tr_err)
   );
 
   reg         fv_up_q;
@@ -91,6 +93,7 @@ module bs_formal_filter (
   wire [31:0] fv_err;
   wire        fv_inphase;
   wire        fv_mid;
+  wire [31:0] fv_err_scaled;
   wire [31:0] fv_pstep;
   wire [31:0] fv_ishift;
   wire [32:0] fv_freq_sum;
@@ -113,6 +116,9 @@ module bs_formal_filter (
   ) < 32'sh4000_0000);
   // Mid: the phase from 1/4 to 3/4 bit; boundary otherwise (within 1/4 bit of 0).
   assign fv_mid = nc_phase >= 32'h4000_0000 && nc_phase < 32'hC000_0000;
+  // The error sample for the lock detector: e in units of 1/128 of the detector's half range
+  // (2^-8 bit NRZ, 2^-9 bit Bi-phase), truncated toward minus infinity; it fits 8 signed bits.
+  assign fv_err_scaled = $signed(fv_err) >>> (cf_biphase ? 23 : 24);
   // p = -(e >>> kp) and the integral term -(e >>> (ki + L)), each taken as ~e >>> s.
   assign fv_pstep = $signed(~fv_err1_q) >>> cf_kp_shift;
   assign fv_ishift = $signed(~fv_err1_q) >>> cf_ki_shift;
@@ -171,6 +177,8 @@ module bs_formal_filter (
       a_tr_valid : assert (lf_tr_valid == $past(li_edge));
       a_tr_inphase : assert (!lf_tr_valid || lf_tr_inphase == $past(fv_inphase));
       a_tr_mid : assert (!lf_tr_valid || lf_tr_mid == $past(fv_mid));
+      // The error sample of each transition, taken with the li_edge clock's phase and code.
+      a_tr_err : assert (!lf_tr_valid || {{24{lf_tr_err[7]}}, lf_tr_err} == $past(fv_err_scaled));
       // The proportional step: nonzero only in the clock two after a transition's, -(e >>> kp).
       a_pstep : assert (lf_pcorr == (fv_edge2_q ? fv_pstep2_q : 32'd0));
     end
@@ -210,6 +218,17 @@ module bs_formal_filter (
       c_freq_at_low_clamp : cover (lf_freq == -cf_freq_limit && cf_freq_limit != 32'd0);
       c_pstep_biphase : cover (lf_pcorr != 32'd0 && cf_biphase);
       c_inphase : cover (lf_tr_valid && lf_tr_inphase && lf_tr_mid);
+      // An error sample of each sign in each code family (the family of the li_edge clock).
+      c_err_nrz_negative : cover (lf_tr_valid && !$past(cf_biphase) && lf_tr_err[7]);
+      c_err_nrz_positive :
+      cover (lf_tr_valid && !$past(cf_biphase) && !lf_tr_err[7] && lf_tr_err != 8'd0);
+      c_err_biphase_negative : cover (lf_tr_valid && $past(cf_biphase) && lf_tr_err[7]);
+      c_err_biphase_positive :
+      cover (lf_tr_valid && $past(cf_biphase) && !lf_tr_err[7] && lf_tr_err != 8'd0);
+      // A transition read in the clock of a sampling edge that changes the code family: its
+      // sample is scaled with the code before the edge.
+      c_err_code_change :
+      cover (lf_tr_valid && $past(lk_restart) && $past(cf_biphase) != cf_biphase);
     end
   end
 

@@ -3,7 +3,7 @@
 // at most 1/4 turn, flip requests and acquisition restarts at any clock. Proves the specification's
 // "NCO and bit timing": the phase equation with the flip rule, the wrap and mid events, the flip
 // only at the second edge after an event, none that a restart dropped, never a wrap and a mid event
-// on one edge, one mid event and one wrap per cell.
+// on one edge, one mid event and one wrap per cell; and the decision band ("Bit decision").
 module bs_formal_nco (
     input wire        clk,
     input wire        rst_n,
@@ -16,20 +16,22 @@ module bs_formal_nco (
   `include "bs_defs.vh"
 
   wire [31:0] nc_phase;
+  wire [ 1:0] nc_phase_band;
   wire        nc_wrap;
   wire        nc_mid;
 
   bs_nco u_nco (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cf_inc    (cf_inc),
-      .lf_freq   (lf_freq),
-      .lf_pcorr  (lf_pcorr),
-      .lk_flip   (lk_flip),
-      .lk_restart(lk_restart),
-      .nc_phase  (nc_phase),
-      .nc_wrap   (nc_wrap),
-      .nc_mid    (nc_mid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cf_inc       (cf_inc),
+      .lf_freq      (lf_freq),
+      .lf_pcorr     (lf_pcorr),
+      .lk_flip      (lk_flip),
+      .lk_restart   (lk_restart),
+      .nc_phase     (nc_phase),
+      .nc_phase_band(nc_phase_band),
+      .nc_wrap      (nc_wrap),
+      .nc_mid       (nc_mid)
   );
 
   // Integer sums are taken 35 bits wide and signed: the phase and the step are below 2^32, the
@@ -87,6 +89,15 @@ module bs_formal_nco (
   assign fv_phase_next   = fv_sum[31:0];
   assign fv_wrap         = fv_sum >= FV_TURN;
   assign fv_mid          = !fv_wrap && !fv_half_seen_q && fv_phase_next >= BS_HALF_TURN;
+
+  // The decision band: bits 30 and 29 of the phase at the middle of the clock, the clock's phase
+  // plus half of its step (the step register: what the phase adds at the clock's end), modulo a
+  // turn. Bit 31, the half, plays no part: the band is a quarter of the half cell.
+  wire [31:0] fv_centre;
+  wire [ 1:0] fv_band;
+
+  assign fv_centre = fv_phase_q + {1'b0, fv_step_q[31:1]};
+  assign fv_band   = fv_centre[30:29];
 
   // ---------------------------------------------------------------- what the outputs show
   // The last two edges' events as the outputs showed them ([0] the last), mid events since the
@@ -199,6 +210,8 @@ module bs_formal_nco (
       a_wrap_not_mid : assert (!(nc_wrap && nc_mid));
       a_mid_once : assert (!nc_mid || fv_mids_q == 2'd0);
       a_one_mid_per_cell : assert (!(nc_wrap && fv_wrapped_q) || fv_mids_q == 2'd1);
+      // The band the bit decision reads, against the harness's phase and step.
+      a_phase_band : assert (nc_phase_band == fv_band);
     end
     if (rst_n && fv_up_q) begin
       // Each edge moves the phase by its step, or by its step and half a turn (a flip), and a
@@ -252,6 +265,15 @@ module bs_formal_nco (
       c_step_back_after_mid : cover (fv_half_seen_q && !nc_phase[31] && !nc_wrap);
       // A pending flip dropped by a restart at the V + 2 that would have applied it: no flip.
       c_restart_drops_pending : cover (fv_drop_due_q && !fv_flipped);
+      // Both band values the decision tells apart (counted: the bits differ; not counted: they
+      // are equal), and the half step moving the band across a 1/8 border both ways: a clock
+      // whose own phase lies outside the counted band and its middle inside, and the reverse.
+      c_band_counted : cover (nc_phase_band[1] != nc_phase_band[0]);
+      c_band_not_counted : cover (nc_phase_band[1] == nc_phase_band[0]);
+      c_band_enters_by_half_step :
+      cover (nc_phase[30] == nc_phase[29] && nc_phase_band[1] != nc_phase_band[0]);
+      c_band_leaves_by_half_step :
+      cover (nc_phase[30] != nc_phase[29] && nc_phase_band[1] == nc_phase_band[0]);
     end
   end
 

@@ -1,12 +1,13 @@
 // bs_formal_outputs.sv: formal harness for bs_integrate and bs_decoder from reset, every input
-// free: the filtered line, the code, the restart and the NCO's cell events, which come as
-// bs_formal_nco proves them (never a wrap and a mid event together, one mid event per cell).
-// Proves the specification's "Outputs and timing": the strobe two edges after each wrap, out_bit
-// and out_data loaded only with it, out_clk low from each strobe to two edges after the mid event.
+// free: the line, the phase band, the code, the restart and the cell events, which come as
+// bs_formal_nco proves them. Proves "Outputs and timing" (the strobe two edges after each wrap,
+// out_bit and out_data loaded only with it, out_clk low from each strobe to two edges after the
+// mid event) and which samples the integrator's sum counts ("Bit decision").
 module bs_formal_outputs (
     input wire       clk,
     input wire       rst_n,
     input wire       li_level,
+    input wire [1:0] nc_phase_band,
     input wire       nc_wrap,
     input wire       nc_mid,
     input wire [2:0] cf_code,
@@ -30,18 +31,19 @@ module bs_formal_outputs (
       cf_code == BS_CODE_BIPHS;
 
   bs_integrate u_integrate (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .li_level    (li_level),
-      .nc_wrap     (nc_wrap),
-      .nc_mid      (nc_mid),
-      .cf_biphase  (cf_biphase),
-      .id_valid    (id_valid),
-      .id_level    (id_level),
-      .id_soft     (id_soft),
-      .id_head     (id_head),
-      .id_head_prev(id_head_prev),
-      .id_mid      (id_mid)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .li_level     (li_level),
+      .nc_phase_band(nc_phase_band),
+      .nc_wrap      (nc_wrap),
+      .nc_mid       (nc_mid),
+      .cf_biphase   (cf_biphase),
+      .id_valid     (id_valid),
+      .id_level     (id_level),
+      .id_soft      (id_soft),
+      .id_head      (id_head),
+      .id_head_prev (id_head_prev),
+      .id_mid       (id_mid)
   );
 
   bs_decoder u_decoder (
@@ -77,6 +79,35 @@ module bs_formal_outputs (
 
   assign fv_rise = out_clk && !fv_clk_prev_q;
 
+  // The integrator's running sum, read from its register by hierarchical name (a lemma: the sum
+  // reaches no output but through a decision). Bi-phase counts a clock's sample only when the two
+  // bits of nc_phase_band differ (bits 30 and 29 of the NCO phase at the middle of the clock, as
+  // bs_formal_nco proves it: 1/8 to 3/8 and 5/8 to 7/8 of the cell); the NRZ codes count every
+  // sample. A counted sample adds +1 (high) or -1 (low), the sum saturating at a magnitude
+  // of 2^20 - 1 (a cell holds fewer than 2^20 samples); a wrap, and a mid event for Bi-phase,
+  // starts the sum again from the sample of its own clock, 0 when that one is not counted.
+  localparam signed [20:0] FV_SUM_LIMIT = 21'sd1048575;
+
+  reg                fv_counted_q;
+  reg                fv_gated_q;
+  reg                fv_sum_restart_q;
+  reg signed  [20:0] fv_sample_q;
+  reg signed  [20:0] fv_sum_prev_q;
+
+  wire               fv_counted;
+  wire               fv_sum_restart;
+  wire signed [20:0] fv_sample;
+  wire signed [20:0] fv_sum;
+  wire signed [20:0] fv_sum_added;
+
+  assign fv_counted = !cf_biphase || nc_phase_band[1] != nc_phase_band[0];
+  assign fv_sum_restart = nc_wrap || (nc_mid && cf_biphase);
+  assign fv_sample = li_level ? 21'sd1 : -21'sd1;
+  assign fv_sum = $signed(u_integrate.id_sum_q);
+  assign fv_sum_added = (fv_sum_prev_q == FV_SUM_LIMIT && fv_sample_q > 0) ||
+      (fv_sum_prev_q == -FV_SUM_LIMIT && fv_sample_q < 0) ? fv_sum_prev_q :
+      fv_sum_prev_q + fv_sample_q;
+
   // The first clock is in reset; after it rst_n is free (reset in operation).
   reg fv_first = 1'b1;
   always @(posedge clk) fv_first <= 1'b0;
@@ -96,21 +127,31 @@ module bs_formal_outputs (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fv_up_q        <= 1'b0;
-      fv_up2_q       <= 1'b0;
-      fv_wrap_q      <= 2'd0;
-      fv_mid_q       <= 2'd0;
-      fv_mid_seen_q  <= 1'b0;
-      fv_wrapped_q   <= 1'b0;
-      fv_clk_prev_q  <= 1'b0;
-      fv_strobes_q   <= 2'd0;
-      fv_rise_seen_q <= 1'b0;
+      fv_up_q          <= 1'b0;
+      fv_up2_q         <= 1'b0;
+      fv_wrap_q        <= 2'd0;
+      fv_mid_q         <= 2'd0;
+      fv_mid_seen_q    <= 1'b0;
+      fv_wrapped_q     <= 1'b0;
+      fv_clk_prev_q    <= 1'b0;
+      fv_strobes_q     <= 2'd0;
+      fv_rise_seen_q   <= 1'b0;
+      fv_counted_q     <= 1'b0;
+      fv_gated_q       <= 1'b0;
+      fv_sum_restart_q <= 1'b0;
+      fv_sample_q      <= 21'sd0;
+      fv_sum_prev_q    <= 21'sd0;
     end else begin
-      fv_up_q       <= 1'b1;
-      fv_up2_q      <= fv_up_q;
-      fv_wrap_q     <= {fv_wrap_q[0], nc_wrap};
-      fv_mid_q      <= {fv_mid_q[0], nc_mid};
-      fv_clk_prev_q <= out_clk;
+      fv_up_q          <= 1'b1;
+      fv_up2_q         <= fv_up_q;
+      fv_wrap_q        <= {fv_wrap_q[0], nc_wrap};
+      fv_mid_q         <= {fv_mid_q[0], nc_mid};
+      fv_clk_prev_q    <= out_clk;
+      fv_counted_q     <= fv_counted;
+      fv_gated_q       <= cf_biphase && !fv_counted;
+      fv_sum_restart_q <= fv_sum_restart;
+      fv_sample_q      <= fv_sample;
+      fv_sum_prev_q    <= fv_sum;
       if (nc_wrap) begin
         fv_mid_seen_q <= 1'b0;
         fv_wrapped_q  <= 1'b1;
@@ -142,6 +183,12 @@ module bs_formal_outputs (
       a_clk_fall_at_strobe : assert (out_clk || !fv_clk_prev_q || out_strobe);
       // A rise of out_clk comes after exactly one strobe since the rise before.
       a_one_strobe_per_rise : assert (!(fv_rise && fv_rise_seen_q) || fv_strobes_q == 2'd1);
+      // Bi-phase: a clock whose band bits are equal adds nothing (a restart takes 0 from it).
+      a_biphase_band_gated :
+      assert (!fv_gated_q || fv_sum == (fv_sum_restart_q ? 21'sd0 : fv_sum_prev_q));
+      // Every other clock counts: every sample of the NRZ codes, Bi-phase inside the band.
+      a_sample_counted :
+      assert (!fv_counted_q || fv_sum == (fv_sum_restart_q ? fv_sample_q : fv_sum_added));
     end
     if (!rst_n) begin
       a_reset_outputs : assert (!out_strobe && !out_bit && !out_clk && !out_data);
@@ -154,6 +201,9 @@ module bs_formal_outputs (
       c_bit_one : cover (out_strobe && out_bit && !$past(out_bit));
       c_bit_zero_biphase : cover (out_strobe && !out_bit && $past(out_bit) && cf_biphase);
       c_restart_mid_cell : cover (lk_restart && out_clk);
+      // A Bi-phase sample outside the band: a high level not added, and a half started from 0.
+      c_band_skipped : cover (fv_gated_q && !fv_sum_restart_q && fv_sample_q > 0 && fv_sum < 0);
+      c_band_restart_zero : cover (fv_gated_q && fv_sum_restart_q && fv_sum_prev_q != 21'sd0);
     end
   end
 
