@@ -63,6 +63,7 @@ module bs_lock (
   wire [BS_ERR_SUM_W-1:0] lk_mean_limit_c;
   wire                    lk_mean_ok_c;
   wire                    lk_pulled_in_c;
+  wire [BS_ERR_SUM_W-1:0] lk_mean_base_c;
   wire [BS_ERR_SUM_W-1:0] lk_neg_limit_c;
   wire                    lk_sum_low_c;
   wire                    lk_sum_high_c;
@@ -122,12 +123,15 @@ module bs_lock (
   // lags the line by d holds it through the proportional term, with a standing
   // phase error of d / (D Kp) that a lucky window's in-phase count can hide;
   // declared locked, it goes on pulling and can slip half a bit. So the
-  // window's mean proportional step, Kp times its mean error, must lie within
-  // 1/64 of the detector's half range: the error sum within W x 16 x 2^(kp-3)
-  // (1/16 bit NRZ, 1/32 bit Bi-phase at kp 3). Below kp 3 the limit of kp 3
-  // stands, as the jitter's own scatter of the mean allows no less; from kp 6
-  // it refuses only a window whose every sample is the least (no transition in
-  // phase). At most 2048 x 8: the sum and the limit fit 16 bits.
+  // window's mean proportional step, Kp times its mean error, must be small:
+  // the error sum within W x 16 x 2^(kp-3) for the NRZ codes and half that for
+  // Bi-phase, a mean error of 1/16 and 1/64 bit at kp 3. Bi-phase is held
+  // tighter because its fold lies 1/4 bit away: the rated jitter and a clock
+  // of rounding at 16 clocks a bit leave 1/16 bit for the standing error and
+  // the pull that follows it, where NRZ has 1/4 bit. Below kp 3 the limit of
+  // kp 3 stands, as the jitter's own scatter of the mean allows no less; from
+  // kp 6 the NRZ limit refuses only a window whose every sample is the least.
+  // At most 2048 x 8: the sum and the limit fit 16 bits.
   always @* begin
     case (cf_kp_shift)
       4'd0, 4'd1, 4'd2, 4'd3: lk_mean_shift_c = 2'd0;
@@ -136,7 +140,8 @@ module bs_lock (
       default:                lk_mean_shift_c = 2'd3;
     endcase
   end
-  assign lk_mean_limit_c = (BS_MEAN_LIMIT << cf_lock_window) << lk_mean_shift_c;
+  assign lk_mean_base_c = cf_biphase ? BS_MEAN_LIMIT_BIPH : BS_MEAN_LIMIT_NRZ;
+  assign lk_mean_limit_c = (lk_mean_base_c << cf_lock_window) << lk_mean_shift_c;
   assign lk_neg_limit_c = ~lk_mean_limit_c + 16'd1;
   assign lk_sum_low_c = $signed(lk_win_err_sum_q) < $signed(lk_mean_limit_c);
   assign lk_sum_high_c = $signed(lk_win_err_sum_q) > $signed(lk_neg_limit_c);
