@@ -26,6 +26,10 @@ module bs_formal_lock (
 
   // The specification's pull-in span, in transitions after an acquisition restart.
   localparam [10:0] FV_PULLIN_SPAN = 11'd32;
+  // The specification's mean limit per transition of the window at kp 3, in sample units: 16 for
+  // the NRZ codes and RNRZ-L, 8 for Bi-phase, whose fold lies 1/4 bit away.
+  localparam [4:0] FV_MEAN_PER_TR_NRZ = 5'd16;
+  localparam [4:0] FV_MEAN_PER_TR_BIPH = 5'd8;
 
   wire        lk_restart;
   wire        lk_flip;
@@ -114,6 +118,8 @@ module bs_formal_lock (
   wire signed [17:0] fv_err_sample;
   wire signed [17:0] fv_err_sum_next;
   wire        [ 1:0] fv_mean_shift;
+  wire        [ 4:0] fv_mean_per_tr;
+  wire        [17:0] fv_mean_base;
   wire signed [17:0] fv_mean_limit;
   wire signed [17:0] fv_err_floor;
   wire signed [17:0] fv_err_ceiling;
@@ -161,14 +167,18 @@ module bs_formal_lock (
   assign fv_ended_count = {3'b000, fv_window} * {8'd0, fv_windows_q};
   assign fv_pullin = fv_ended_count <= FV_PULLIN_SPAN;
   // Each transition's error sample is a signed 8-bit number; the window sums them. Lock needs the
-  // window's mean proportional step, Kp times its mean error, within 1/64 of the detector's half
-  // range (128 sample units): a sum strictly within -L .. L, L = 16 W 2^(kp-3), kp taken as 3
-  // below 3 and as 6 above 6.
+  // window's mean proportional step, Kp times its mean error, within 1/64 (NRZ codes, RNRZ-L) or
+  // 1/128 (Bi-phase) of the detector's half range (128 sample units): a sum strictly within
+  // -L .. L, L = 16 W 2^(kp-3) or 8 W 2^(kp-3), kp taken as 3 below 3 and as 6 above 6. The
+  // family is the judging edge's, which is the window's: the configuration changes only at a
+  // sampling edge, and that clears the window.
   assign fv_err_sample = $signed(lf_tr_err);
   assign fv_err_sum_next = fv_err_sum_q + fv_err_sample;
   assign fv_mean_shift = (cf_kp_shift <= 4'd3) ? 2'd0 : (cf_kp_shift >= 4'd6) ? 2'd3 :
       2'(cf_kp_shift - 4'd3);
-  assign fv_mean_limit = $signed({6'd0, fv_window, 4'd0}) <<< fv_mean_shift;
+  assign fv_mean_per_tr = cf_biphase ? FV_MEAN_PER_TR_BIPH : FV_MEAN_PER_TR_NRZ;
+  assign fv_mean_base = {10'd0, fv_window} * {13'd0, fv_mean_per_tr};
+  assign fv_mean_limit = $signed(fv_mean_base) <<< fv_mean_shift;
   assign fv_mean_ok = fv_win_err_sum_q > -fv_mean_limit && fv_win_err_sum_q < fv_mean_limit;
   // A settled window has the in-phase count for lock: only such a window has its classes read for
   // a flip, whatever its error sum and the pull-in span. Lock needs it settled, inside the mean
@@ -532,10 +542,11 @@ module bs_formal_lock (
           fv_dropout && cf_code == BS_CODE_BIPHL && !nc_mid && stat_lock == BS_LOCKED &&
                    cf_dropout_bits >= 9'd2 && fv_mid_between_q
       ) && stat_lock == BS_ACQUIRE);
-      // The mean limit, exclusive, and its scaling with kp: an acquiring window past the pull-in
-      // span with the in-phase count (and, Bi-phase, the half proven) whose sum is exactly L (NRZ,
-      // kp 5: 64 W) or -L (Bi-phase, kp 3 or below: 16 W) gives no lock; one at L - 1 (kp 3 or
-      // below) or -L + 1 (kp 4: 32 W) gives lock.
+      // The mean limit, exclusive, per family and scaled with kp: an acquiring window past the
+      // pull-in span with the in-phase count (and, Bi-phase, the half proven) whose sum is
+      // exactly L (NRZ, kp 5: L = 64 W) or -L (Bi-phase, kp 3 or below: L = 8 W) gives no lock;
+      // one at L - 1 (kp 3 or below: L = 16 W NRZ, 8 W Bi-phase) or -L + 1 (kp 4: L = 32 W NRZ,
+      // 16 W Bi-phase) gives lock, in each family.
       c_mean_refused_nrz :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && fv_count_met && !fv_dropout &&
@@ -547,23 +558,40 @@ module bs_formal_lock (
                    !fv_dropout && !fv_pullin && cf_kp_shift <= 4'd3 &&
                    fv_win_err_sum_q == -fv_mean_limit
       ) && stat_lock == BS_ACQUIRE);
-      c_lock_mean_high :
+      c_lock_mean_high_nrz :
       cover ($past(
-          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift <= 4'd3 &&
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift <= 4'd3 &&
                    fv_win_err_sum_q == fv_mean_limit - 18'sd1
       ) && stat_lock == BS_LOCKED);
-      c_lock_mean_low :
+      c_lock_mean_high_biphase :
       cover ($past(
-          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd4 &&
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift <= 4'd3 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_nrz :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd4 &&
                    fv_win_err_sum_q == 18'sd1 - fv_mean_limit
       ) && stat_lock == BS_LOCKED);
-      // From kp 6 on, L = 128 W: only a window of samples all -128 (every error at -1/2 bit NRZ,
-      // -1/4 bit Bi-phase) reaches -L, and is refused.
+      c_lock_mean_low_biphase :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd4 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      // From kp 6 on the NRZ limit is 128 W: only a window of samples all -128 (every error at
+      // -1/2 bit) reaches -L, and is refused. The Bi-phase limit, 64 W, still binds: a window
+      // whose sum is -64 W, its samples not all -128, is refused.
       c_mean_refused_kp6 :
       cover ($past(
-          fv_judge && stat_lock == BS_ACQUIRE && (!cf_biphase || fv_proven) && fv_count_met &&
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && fv_count_met && !fv_dropout &&
+                   !fv_pullin && cf_kp_shift >= 4'd6 && fv_win_err_sum_q == -fv_mean_limit
+      ) && stat_lock == BS_ACQUIRE);
+      c_mean_refused_kp6_biphase :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_proven && fv_count_met &&
                    !fv_dropout && !fv_pullin && cf_kp_shift >= 4'd6 &&
-                   fv_win_err_sum_q == -fv_mean_limit
+                   fv_win_err_sum_q == -fv_mean_limit &&
+                   fv_win_err_sum_q != fv_win_err_floor
       ) && stat_lock == BS_ACQUIRE);
     end
   end
