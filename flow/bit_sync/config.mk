@@ -33,7 +33,7 @@ export SYNTH_ARGS = -noabc
 # Time every path at the slow (1.08 V, 125 C) and the fast (1.32 V, -40 C) library corners.
 export CORNERS = slow fast
 
-# A 380 um core, so the synthesized cells (make pnr's synthesis report: about 73,000 um2)
+# A 380 um core, so the synthesized cells (make pnr's synthesis report: about 76,000 um2)
 # fill about half of it; a 20 um margin holds IHP's power ring. Corners sit on the site grid
 # (0.48 um sites, 3.78 um rows), so the floorplan keeps them as written.
 export DIE_AREA = 0 0 420 420
