@@ -1,8 +1,9 @@
 // bs_line_gen.sv: line generator of the bit synchronizer's tests, in its own time base (1 unit is
 // 1 ps, asynchronous to clk): real-valued bit period, rate offset and steps, uniform edge jitter,
 // one-clock glitches, runs without transitions (also between two set transitions), dropouts, stray
-// transitions, all seven line codes. Every data bit is handed on (exp_count, exp_bit) as the
-// expected output and kept with its cell's start. Plain module: both simulators.
+// transitions, placed cells (set data, transitions displaced by set amounts), all seven line codes.
+// Every data bit is handed on (exp_count, exp_bit) as the expected output and kept with its cell's
+// start. Plain module: both simulators.
 // verilator coverage_off
 module bs_line_gen (
     output reg        line,
@@ -19,6 +20,7 @@ module bs_line_gen (
   localparam integer CODE_BIPHS = 5;
   localparam integer CODE_RNRZL = 6;
   localparam integer RING = 65536;
+  localparam integer PLACE_MAX = 8;
   // Time base: the bench's clk period in units of 1 ps.
   localparam real CLK_PS = 20000.0;
 
@@ -40,6 +42,18 @@ module bs_line_gen (
   // closing one on time.
   integer gen_frame_cells;
   real gen_frame_shift;
+  // Placed cells: gen_place_cells (1 to PLACE_MAX) asks for that many cells from the table below,
+  // taken at the next cell start that is no dropout, framed run or run. Cell i carries data
+  // gen_place_data[i] (0 or 1; -1 random), its boundary transition (at the cell's start) comes
+  // gen_place_boundary[i] bits and its mid-cell transition (Bi-phase) gen_place_mid[i] bits from
+  // their times, positive late, jitter added. A cell with no transition there ignores its entry.
+  // The edges keep their order while each edge's displacement and jitter together stay within 1/5
+  // bit for Bi-phase and 1/4 bit for the others (the cell before a placed one returns early by as
+  // much as its boundary is early).
+  integer gen_place_cells;
+  integer gen_place_data[0:PLACE_MAX-1];
+  real gen_place_boundary[0:PLACE_MAX-1];
+  real gen_place_mid[0:PLACE_MAX-1];
   integer gen_hold_left;  // cell times still to hold the line still (dropout)
   real gen_hold_shift;  // after a dropout, the next cell starts this many bits later
   reg gen_on;  // 1: send cells; 0: the line holds its level
@@ -53,12 +67,16 @@ module bs_line_gen (
   integer gen_glitches;
   integer gen_held;  // cell times held in dropouts
   integer gen_run_cells;
+  integer gen_placed;  // placed cells sent
+  integer gen_place_first;  // index (exp_count) of the first cell of the last placed series
   reg [15:1] gen_scrambler;  // randomizer stages 1 to 15, stage 1 newest
   reg [31:0] gen_rng;
   reg gen_level_prev;  // line level at the end of the previous cell
   real gen_next_ps;  // ideal start of the next cell
   integer gen_frame_left;  // cells of the framed run in progress, the closing one included
   reg gen_frame_level;
+  integer gen_place_left;  // cells of the placed series in progress
+  integer gen_place_index;  // table entry of the next placed cell
 
   function [31:0] gen_step(input [31:0] state);
     reg [31:0] value;
@@ -105,6 +123,11 @@ module bs_line_gen (
     gen_frame_shift    = 0.0;
     gen_frame_open_ps  = 0.0;
     gen_frame_close_ps = 0.0;
+    gen_place_cells    = 0;
+    gen_place_left     = 0;
+    gen_place_index    = 0;
+    gen_placed         = 0;
+    gen_place_first    = -1;
   endtask
 
   // The data bit of a cell in a run without transitions: for the NRZ codes a cell at the
@@ -167,9 +190,14 @@ module bs_line_gen (
     reg  biphase;
     reg  run_counts;
     real shift_ps;
-    start_ps = gen_next_ps;
-    shift_ps = 0.0;
-    biphase  = gen_code == CODE_BIPHL || gen_code == CODE_BIPHM || gen_code == CODE_BIPHS;
+    real boundary_ps;
+    real mid_ps;
+    real return_bits;
+    start_ps    = gen_next_ps;
+    shift_ps    = 0.0;
+    boundary_ps = 0.0;
+    mid_ps      = 0.0;
+    biphase     = gen_code == CODE_BIPHL || gen_code == CODE_BIPHM || gen_code == CODE_BIPHS;
     if (gen_hold_left > 0) begin
       // Dropout: no edge, no bit.
       gen_hold_left = gen_hold_left - 1;
@@ -201,6 +229,24 @@ module bs_line_gen (
           gen_run_left  = gen_run_left - 1;
           gen_run_cells = gen_run_cells + 1;
         end
+      end else if (gen_place_left > 0 || gen_place_cells > 0) begin
+        if (gen_place_left == 0) begin
+          gen_place_left  = gen_place_cells;
+          gen_place_index = 0;
+          gen_place_cells = 0;
+          gen_place_first = exp_count;
+        end
+        if (gen_place_data[gen_place_index] < 0) begin
+          gen_rng = gen_step(gen_rng);
+          data    = gen_rng[16];
+        end else begin
+          data = gen_place_data[gen_place_index] != 0;
+        end
+        boundary_ps     = gen_place_boundary[gen_place_index] * gen_bit_ps;
+        mid_ps          = gen_place_mid[gen_place_index] * gen_bit_ps;
+        gen_place_index = gen_place_index + 1;
+        gen_place_left  = gen_place_left - 1;
+        gen_placed      = gen_placed + 1;
       end else begin
         gen_rng = gen_step(gen_rng);
         data    = gen_rng[16];
@@ -250,25 +296,30 @@ module bs_line_gen (
             0
         )) - CLK_PS / 2.0;
       else glitch_ps = start_ps + gen_bit_ps * (0.25 + 0.5 * gen_uniform(0)) - CLK_PS / 2.0;
+      // The displacements are 0.0 in a cell that is not placed, which leaves its times exact.
       if (first_half != gen_level_prev) begin
-        wait_until(start_ps + shift_ps + gen_edge_jitter(0));
+        wait_until(start_ps + shift_ps + boundary_ps + gen_edge_jitter(0));
         line = first_half;
       end
       if (glitch_due && !glitch_late) gen_glitch(glitch_ps, first_half);
       if (second_half != first_half) begin
-        wait_until(start_ps + gen_bit_ps / 2.0 + gen_edge_jitter(0));
+        wait_until(start_ps + gen_bit_ps / 2.0 + mid_ps + gen_edge_jitter(0));
         line = second_half;
       end
       if (glitch_due && glitch_late) gen_glitch(glitch_ps, second_half);
       gen_level_prev = second_half;
       // Return past the cell's middle (and its glitch), before the next boundary edge can come,
-      // however early its jitter puts it.
-      wait_until(start_ps + gen_bit_ps * (biphase ? 0.8 : 0.75));
+      // however early its jitter, and a placed cell's displacement, put it.
+      return_bits    = biphase ? 0.8 : 0.75;
+      if (gen_place_left > 0 && gen_place_boundary[gen_place_index] < 0.0)
+        return_bits = return_bits + gen_place_boundary[gen_place_index];
+      wait_until(start_ps + gen_bit_ps * return_bits);
     end
   endtask
 
   // Sends cells while gen_on is set; the first cell starts at the time gen_next_ps holds.
   initial begin : sender
+    integer i;
     gen_on         = 1'b0;
     gen_code       = CODE_NRZL;
     gen_bit_ps     = 8.0 * CLK_PS;
@@ -276,6 +327,11 @@ module bs_line_gen (
     gen_glitch_pct = 0;
     gen_run_dense  = 1'b0;
     gen_next_ps    = 0.0;
+    for (i = 0; i < PLACE_MAX; i = i + 1) begin
+      gen_place_data[i]     = -1;
+      gen_place_boundary[i] = 0.0;
+      gen_place_mid[i]      = 0.0;
+    end
     gen_reset(1, 15'h7fff);
     forever begin
       if (gen_on) begin
