@@ -169,8 +169,9 @@ module tb_pcm_bit_sync;
   integer        fs_prev;
   integer        fs_max_step;
   integer        fs_updates;
-  // Timed bit monitor (bs_ambiguity_stray): every out_bit while stat_lock is 1, matched by its time
-  // alone to the generated bit it must be, so that a decode half a bit off counts as wrong bits.
+  // Timed bit monitor (bs_ambiguity_stray, bs_settled_lock, bs_biphase_margin): every out_bit while
+  // stat_lock is 1, matched by its time alone to the generated bit it must be, so that a decode half
+  // a bit off counts as wrong bits.
   reg            tm_on;
   integer        tm_lag_bits;  // bit times from a cell's start to its strobe, less 5 clocks
   integer        tm_checked;
@@ -179,6 +180,7 @@ module tb_pcm_bit_sync;
   integer        tm_skips;  // a bit repeated or left out between two checked strobes
   integer        tm_last;  // generated bit of the last checked strobe, -1 after a lock fall
   real           tm_worst;  // largest distance of a matched strobe from its due time, in clocks
+  real           tm_window_bits;  // match window in bits; no bit due within it is a wrong bit
   // Lock and flip monitor (bs_ambiguity_stray): clocks with stat_lock 1 and half-bit flip
   // requests (the top level's lk_flip) while watched.
   reg            fl_on;
@@ -198,6 +200,9 @@ module tb_pcm_bit_sync;
   integer        rp_min_phase;
   integer        rp_flips;  // phases of 2 clocks or less closed at an event from the restart on
   integer        rp_print_left;
+  // Line change tracker (bs_dropout_idle): time of the line's last change, the reference from
+  // which a still line's dropout is due ("Lock detection").
+  real           lc_last_ps;
 
   function [31:0] tb_next(input [31:0] state);
     reg [31:0] value;
@@ -387,8 +392,10 @@ module tb_pcm_bit_sync;
   // Each strobe while locked, from the outputs before the edge (the strobe was set one edge
   // earlier): the bit of a cell that starts at s is due at s plus tm_lag_bits bit times plus about
   // 5 clocks, at most 2 clocks and the loop's phase error later ("Outputs and timing"). The
-  // strobe takes the generated bit due nearest its time; none within 1/4 bit (half the distance to
-  // a decode half a bit off) is a wrong bit.
+  // strobe takes the generated bit due nearest its time; none within tm_window_bits is a wrong bit.
+  // The window is 1/4 bit, half the distance to a Bi-phase decode half a bit off; a test of the NRZ
+  // codes, which have no half-bit decode, may widen it to 1/2 bit, as a strobe at 8 clocks a bit
+  // can lie more than 1/4 bit from its due time.
   always @(posedge clk) begin : timed_monitor
     integer index;
     integer best;
@@ -410,7 +417,7 @@ module tb_pcm_bit_sync;
         end
       end
       tm_checked = tm_checked + 1;
-      if (best < 0 || best_ps > tb_bit_ps / 4.0) begin
+      if (best < 0 || best_ps > tm_window_bits * tb_bit_ps) begin
         tm_off   = tm_off + 1;
         tm_wrong = tm_wrong + 1;
         if (tm_wrong <= 8)
@@ -470,6 +477,13 @@ module tb_pcm_bit_sync;
       if (stat_lock) fl_lock_clocks = fl_lock_clocks + 1;
       if (u_dut.lk_flip) fl_flips = fl_flips + 1;
     end
+  end
+
+  // The generator may finish a cell after the stop request and a run of equal bits may precede
+  // it, so only the line itself tells when it last changed. Edge events, not @(line): a block on
+  // @(line) whose body does not read line never ran on a change in the Verilator build.
+  always @(posedge line or negedge line) begin : line_change_monitor
+    lc_last_ps = $realtime;
   end
 
   // ---------------------------------------------------------------- case control
@@ -1450,6 +1464,7 @@ module tb_pcm_bit_sync;
     integer stop_cycle;
     integer loss_cycle;
     real    loss_bits;
+    real    stop_bits;
     for (round = 0; round < 2; round = round + 1) begin
       old_code   = (round == 0) ? CODE_NRZL : CODE_BIPHL;
       old_clocks = (round == 0) ? 20.0 : 16.0;
@@ -1458,16 +1473,23 @@ module tb_pcm_bit_sync;
       lock_and_check(old_code, inc_of_clocks(old_clocks), old_code, 0.0, 0.0, 0, 200,
                      "before the still line");
       u_sb.sb_stop();
-      // The line's last transition is no later than this clock.
       stop_cycle = tb_cycle;
       line_stop();
+      // The dropout is due D bit times after the line's last transition ("Lock detection"). That
+      // transition can come bits before the stop request (a run of equal bits) or after it (the
+      // cell in progress is finished), so the loss is timed from the line's last change. The wait
+      // gives up D + 64 bit times after that change, and no later than D + 64 bit times after the
+      // stop request.
       while (stat_lock && !tb_finished &&
+             $realtime - lc_last_ps < (DROPOUT_DEFAULT + 64) * tb_bit_ps &&
              tb_cycle - stop_cycle < (DROPOUT_DEFAULT + 64) * old_clocks)
       @(posedge clk);
       loss_cycle = tb_cycle;
-      loss_bits  = (loss_cycle - stop_cycle) / old_clocks;
-      $display("INFO: %s: lock lost %0.1f bit times after the line stopped (dropout 128)",
-               code_name(old_code), loss_bits);
+      loss_bits  = ($realtime - lc_last_ps) / tb_bit_ps;
+      stop_bits  = (loss_cycle - stop_cycle) / old_clocks;
+      $display(
+          "INFO: %s: lock lost %0.1f bit times after the line's last transition, %0.1f after the stop request (dropout 128)",
+          code_name(old_code), loss_bits, stop_bits);
       if (stat_lock || stat_lock_losses != 16'd1) begin
         $display("ERROR: %s: still line: lock %b, losses %0d", code_name(old_code), stat_lock,
                  stat_lock_losses);
@@ -1490,7 +1512,7 @@ module tb_pcm_bit_sync;
         end
       end
       $display("INFO: still line of %0.1f bit times at the old rate; the line restarts as %s",
-               (tb_cycle - stop_cycle) / old_clocks, code_name(new_code));
+               ($realtime - lc_last_ps) / tb_bit_ps, code_name(new_code));
       line_set(new_code, 0.0, 0.0, 0);
       u_sb.sb_clear();
       u_sb.sb_arm(SETTLE_BITS);
@@ -2099,6 +2121,10 @@ module tb_pcm_bit_sync;
 
   // The half-bit flip next to each cell event, and restarts that change the rate next to a wrap.
   `include "bs_timing_tests.svh"
+  // Lock declared only from a settled loop, checked at every strobe in lock (bs_settled_lock).
+  `include "bs_lock_tests.svh"
+  // Bi-phase decisions next to edges displaced by the rated jitter (bs_biphase_margin).
+  `include "bs_margin_tests.svh"
 
   // ---------------------------------------------------------------- main
   initial begin : main
@@ -2154,6 +2180,7 @@ module tb_pcm_bit_sync;
     tm_skips         = 0;
     tm_last          = -1;
     tm_worst         = 0.0;
+    tm_window_bits   = 0.25;
     fl_on            = 1'b0;
     fl_lock_clocks   = 0;
     fl_flips         = 0;
@@ -2202,6 +2229,8 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_ambiguity_stray") limit = (LONG_RUN != 0) ? 80000000 : 8000000;
     else if (tb_test == "bs_flip_edges") limit = (LONG_RUN != 0) ? 60000000 : 6000000;
     else if (tb_test == "bs_rate_restart") limit = 20000000;
+    else if (tb_test == "bs_settled_lock") limit = SETTLED_LOCK_CYCLES;
+    else if (tb_test == "bs_biphase_margin") limit = BIPHASE_MARGIN_CYCLES;
     if (limit == 0) begin
       $display("ERROR: unknown test %s", tb_test);
       tb_fail("unknown_test");
@@ -2231,6 +2260,8 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_ambiguity_stray") run_bs_ambiguity_stray();
     else if (tb_test == "bs_flip_edges") run_bs_flip_edges();
     else if (tb_test == "bs_rate_restart") run_bs_rate_restart();
+    else if (tb_test == "bs_settled_lock") run_bs_settled_lock();
+    else if (tb_test == "bs_biphase_margin") run_bs_biphase_margin();
     if (!tb_finished) begin
       $display("INFO: %0d cases, %0d output bits checked, worst lock %0.1f bit times", tb_cases,
                tb_total_checked, tb_worst_lock);

@@ -17,7 +17,7 @@ FILES_tb_pcm_bit_sync := $(BS_T)/bs_line_gen.sv $(BS_T)/bs_scoreboard.sv $(BS_T)
 TESTS_tb_pcm_bit_sync  := bs_codes bs_rates bs_offset bs_acquire bs_jitter bs_glitch bs_long_run \
     bs_dropout bs_ambiguity bs_outclk bs_restart bs_reset bs_config bs_counters bs_lock_edges \
     bs_freq_clamp bs_low_clamp bs_dropout_idle bs_config_edges bs_dropout_margin \
-    bs_ambiguity_stray bs_flip_edges bs_rate_restart
+    bs_ambiguity_stray bs_flip_edges bs_rate_restart bs_settled_lock bs_biphase_margin
 CHECKERS_tb_pcm_bit_sync := $(BS_T)/bs_port_checker.sv $(BS_T)/bs_loop_checker.sv $(BS_T)/bs_bind.sv
 CHECKERS_tb_bs_gls_reset := $(CHECKERS_tb_pcm_bit_sync)
 FILES_tb_bs_gls_reset    := $(BS_T)/tb_bs_gls_reset.sv
@@ -27,7 +27,7 @@ XTESTS_tb_pcm_bit_sync := bs_xinit
 
 PERF_bit_sync := verilator/bs_codes verilator/bs_rates verilator/bs_offset verilator/bs_acquire \
     verilator/bs_jitter verilator/bs_glitch verilator/bs_long_run verilator/bs_dropout \
-    verilator/bs_outclk
+    verilator/bs_outclk verilator/bs_settled_lock verilator/bs_biphase_margin
 # bs_reset checks the netlist against the line generator's bits; bs_gls_reset checks every output
 # known after reset from X. The block has no parameters, so no GLS_PARAMS_.
 GLS_TESTS_bit_sync := bs_gls_reset bs_reset
