@@ -1,5 +1,6 @@
-// bs_bind.sv: attaches the bit synchronizer's checkers to its top level by its ports and the nets
-// between its units; compiled in Verilator builds only.
+// bs_bind.sv: attaches the bit synchronizer's checkers to its top level by its ports, the nets
+// between its units, the NCO's step register and the integrator's running sum; compiled in
+// the Verilator builds only.
 bind pcm_bit_sync bs_port_checker u_bs_port_checker (
     .clk             (clk),
     .rs_rst_n        (rs_rst_n),
@@ -17,6 +18,8 @@ bind pcm_bit_sync bs_port_checker u_bs_port_checker (
     .lf_tr_valid     (lf_tr_valid),
     .lf_tr_inphase   (lf_tr_inphase),
     .lf_tr_mid       (lf_tr_mid),
+    .li_edge         (li_edge),
+    .nc_phase        (nc_phase),
     .nc_wrap         (nc_wrap),
     .nc_mid          (nc_mid),
     .cf_code         (cf_code),
@@ -49,6 +52,8 @@ bind pcm_bit_sync bs_loop_checker u_bs_loop_checker (
     .cf_unlock_count (cf_unlock_count),
     .cf_dropout_bits (cf_dropout_bits),
     .nc_phase        (nc_phase),
+    .nc_phase_band   (nc_phase_band),
+    .nc_step_q       (u_nco.nc_step_q),
     .nc_wrap         (nc_wrap),
     .nc_mid          (nc_mid),
     .lf_pcorr        (lf_pcorr),
@@ -56,6 +61,8 @@ bind pcm_bit_sync bs_loop_checker u_bs_loop_checker (
     .lf_tr_valid     (lf_tr_valid),
     .lf_tr_inphase   (lf_tr_inphase),
     .lf_tr_mid       (lf_tr_mid),
+    .lf_tr_err       (lf_tr_err),
+    .id_sum_q        (u_integrate.id_sum_q),
     .stat_freq_offset(stat_freq_offset),
     .cf_inc          (cf_inc),
     .cf_freq_limit   (cf_freq_limit),

@@ -1,8 +1,9 @@
 // bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, written from the specification: the
 // filtered level and its transitions, the sampled configuration, the phase equation with the flip
-// rule (a restart drops a flip not yet applied), one mid event and one wrap per cell, the detector's
-// classes, the proportional step, the frequency term's update and clamp, lock only after a full
-// window; the formal harnesses' properties of these units as concurrent SVA. Verilator builds only.
+// rule, one mid event and one wrap per cell, the detector's classes and error samples, the steps
+// and the frequency term's clamp, the decision band at the middle of each clock and the samples the
+// integrator counts, lock only after a full window and the pull-in span; the formal harnesses'
+// properties of these units as concurrent SVA. Verilator builds only.
 
 // verilator coverage_off
 module bs_loop_checker (
@@ -27,6 +28,8 @@ module bs_loop_checker (
     input logic [ 7:0] cf_unlock_count,
     input logic [ 8:0] cf_dropout_bits,
     input logic [31:0] nc_phase,
+    input logic [ 1:0] nc_phase_band,
+    input logic [31:0] nc_step_q,
     input logic        nc_wrap,
     input logic        nc_mid,
     input logic [31:0] lf_pcorr,
@@ -34,6 +37,8 @@ module bs_loop_checker (
     input logic        lf_tr_valid,
     input logic        lf_tr_inphase,
     input logic        lf_tr_mid,
+    input logic [ 7:0] lf_tr_err,
+    input logic [20:0] id_sum_q,
     input logic [31:0] stat_freq_offset,
     input logic [31:0] cf_inc,
     input logic [31:0] cf_freq_limit,
@@ -51,6 +56,7 @@ module bs_loop_checker (
   localparam logic [2:0] CODE_BIPHM = 3'd4;
   localparam logic [2:0] CODE_BIPHS = 3'd5;
   localparam logic [2:0] CODE_RESERVED = 3'd7;
+  localparam int PULLIN_TRANSITIONS = 32;
 
   logic          ck_wrap_seen;
   integer        ck_mids;  // mid events since the last wrap
@@ -106,6 +112,10 @@ module bs_loop_checker (
   a_lock_after_window :
   assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock && !ck_lock_prev |->
                    ck_edges >= (16 << cf_lock_window));
+  // Nor from a window that ends in the pull-in span, the first 32 transitions after the restart.
+  a_lock_after_pullin :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock && !ck_lock_prev |->
+                   ck_edges > PULLIN_TRANSITIONS);
   a_no_lock_in_restart :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_restart_prev |-> !stat_lock ||
                    !ck_lock_prev);
@@ -321,6 +331,9 @@ module bs_loop_checker (
   assert property (@(posedge clk) disable iff (!rs_rst_n) nc_wrap == ck_wrap_next);
   a_mid_event :
   assert property (@(posedge clk) disable iff (!rs_rst_n) nc_mid == ck_mid_next);
+  // The step register is the step the model adds (the decision band below reads it).
+  a_step_register :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) nc_step_q == ck_step);
   // Each edge moves the phase by its step, or by its step and half a turn (a flip), and a flip
   // comes exactly where the rule puts it.
   a_step_or_flip :
@@ -435,5 +448,72 @@ module bs_loop_checker (
   a_freq_value :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && !ck_restarted && ck_edge3 &&
                    !ck_restart3 |-> lf_freq == ck_freq_next3);
+
+  // The error sample for the lock detector: e in units of 1/128 of the detector's half range
+  // (2^-8 bit NRZ, 2^-9 bit Bi-phase), truncated toward minus infinity, taken with the phase and
+  // the code of the li_edge clock; it fits 8 signed bits.
+  logic [31:0] ck_err_scaled;
+
+  always_comb ck_err_scaled = $signed(ck_err) >>> (cf_biphase ? 23 : 24);
+
+  a_tr_err :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && lf_tr_valid |->
+                   {{24{lf_tr_err[7]}}, lf_tr_err} == $past(
+      ck_err_scaled
+  ));
+
+  // ---------------------------------------------------------------- bit decision
+  // The integrator's running sum (bound from its register: it reaches no port but through a
+  // decision). A clock's sample stands for the middle of its clock period: the band is bits 30
+  // and 29 of the clock's phase plus half its step, (phase[30:0] + step[31:1]) mod 2^31, the
+  // phase of the clock in the half cell half a step on (the detector reads each transition in the
+  // first clock that shows it, so in lock the NCO boundary lags the line's by about half a clock).
+  // Bi-phase counts the sample only when the two band bits differ (1/8 to 3/8 or 5/8 to 7/8 of
+  // the cell); the NRZ codes count every sample. A counted sample adds +1 (high) or -1 (low), the
+  // sum saturating at a magnitude of 2^20 - 1; a wrap, and a mid event for Bi-phase, starts the
+  // sum again from the sample of its own clock, 0 when that one is not counted.
+  localparam logic signed [20:0] SUM_LIMIT = 21'sd1048575;
+
+  logic        [30:0] ck_centre;
+  logic        [ 1:0] ck_band;
+  logic               ck_id_counted;
+  logic               ck_id_restart;
+  logic signed [20:0] ck_id_sample;
+  logic signed [20:0] ck_id_sum;
+  logic signed [20:0] ck_id_kept;
+  logic signed [20:0] ck_id_added;
+
+  always_comb begin
+    ck_centre     = nc_phase[30:0] + ck_step[31:1];
+    ck_band       = ck_centre[30:29];
+    ck_id_counted = !cf_biphase || ck_band[1] != ck_band[0];
+    ck_id_restart = nc_wrap || (nc_mid && cf_biphase);
+    ck_id_sample  = li_level ? 21'sd1 : -21'sd1;
+    ck_id_sum     = $signed(id_sum_q);
+    // The sum after this clock's edge when its sample is not counted, and when it is.
+    ck_id_kept    = ck_id_restart ? 21'sd0 : ck_id_sum;
+    if (ck_id_restart) ck_id_added = ck_id_sample;
+    else if ((ck_id_sum == SUM_LIMIT && li_level) || (ck_id_sum == -SUM_LIMIT && !li_level))
+      ck_id_added = ck_id_sum;
+    else ck_id_added = ck_id_sum + ck_id_sample;
+  end
+
+  // The NCO's band output is the band of the middle of the clock, whatever the code.
+  a_phase_band :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) nc_phase_band == ck_band);
+  // Bi-phase: a clock whose band bits are equal adds nothing (a restart takes 0 from it).
+  a_biphase_band_gated :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && $past(
+      cf_biphase && !ck_id_counted
+  ) |-> ck_id_sum == $past(
+      ck_id_kept
+  ));
+  // Every other clock counts: every sample of the NRZ codes, Bi-phase inside the band.
+  a_sample_counted :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && $past(
+      ck_id_counted
+  ) |-> ck_id_sum == $past(
+      ck_id_added
+  ));
 
 endmodule

@@ -1,8 +1,9 @@
 // bs_port_checker.sv: bound checker of pcm_bit_sync's outputs and lock detector, written from the
 // specification: the strobe two edges after each wrap and one per out_clk rise, out_bit and
 // out_data loaded only with it, out_clk low from each strobe to two edges after the mid event, the
-// strobe interval, the lock state against the checker's own windows and dropout count, the losses
-// once per loss and saturating; the formal harnesses' properties as SVA. Verilator builds only.
+// strobe interval, the lock state against the checker's own windows, leads, error sums, pull-in
+// count and dropout count, the losses once per loss and saturating; the formal harnesses'
+// properties as SVA. Verilator builds only.
 
 // verilator coverage_off
 module bs_port_checker (
@@ -22,6 +23,8 @@ module bs_port_checker (
     input logic        lf_tr_valid,
     input logic        lf_tr_inphase,
     input logic        lf_tr_mid,
+    input logic        li_edge,
+    input logic [31:0] nc_phase,
     input logic        nc_wrap,
     input logic        nc_mid,
     input logic [ 2:0] cf_code,
@@ -204,8 +207,11 @@ module bs_port_checker (
                    out_strobe);
 
   // ---------------------------------------------------------------- lock detection
-  // The checker's own windows and dropout count from the specification; the state, the sampling
-  // edges, the flip and the losses are checked at every edge against them.
+  // The checker's own windows, leads, error sums, pull-in count and dropout count from the
+  // specification; the state, the sampling edges, the flip and the losses are checked at every
+  // edge against them.
+  localparam int PULLIN_TRANSITIONS = 32;
+  localparam int SINCE_HOLD = 1000;
   logic              ck_lk_up;
   // A loss, or a dropout while acquiring, found at the last edge: this edge restarts acquisition.
   logic              ck_event;
@@ -228,6 +234,16 @@ module bs_port_checker (
   logic        [7:0] ck_other;
   logic signed [8:0] ck_lead;
   logic signed [8:0] ck_margin;
+  // The out-of-phase count o = W - in-phase count and the lead no misclassing can make, 2 o + 2.
+  int                ck_window;
+  int                ck_out_phase;
+  int                ck_lead_bound;
+  logic              ck_proven;
+  // Transitions counted since the last acquisition restart (held at SINCE_HOLD), and the ordinal
+  // of the judged window's W-th transition among them: at most 32 makes it a pull-in window.
+  int                ck_since;
+  int                ck_win_ordinal;
+  logic              ck_pullin;
   logic              ck_settled;
   logic              ck_good;
   logic              ck_misaligned;
@@ -236,8 +252,42 @@ module bs_port_checker (
   logic              ck_dropout;
   logic              ck_loss;
   logic              ck_state_next;
+  // Error samples and their window sum, kept as plain integers: the specification's 16-bit sum
+  // cannot overflow (at most W = 128 samples of magnitude 128), so no wrap is modelled.
+  longint            ck_err_phase;
+  longint            ck_err_half_range;
+  int                ck_err_now;
+  int                ck_err_sample;
+  int                ck_err_sum;
+  int                ck_win_err_sum;
+  int                ck_kp;
+  int                ck_mean_scale;
+  int                ck_mean_limit;
+  logic              ck_mean_ok;
+
+  // floor(num / den) for den > 0: the error sample is truncated toward minus infinity.
+  function automatic int floor_div(longint num, longint den);
+    longint quotient = num / den;
+    if (num % den != 0 && num < 0) quotient = quotient - 1;
+    return int'(quotient);
+  endfunction
 
   always_comb begin
+    // Each transition's error sample, from the phase detector's error e at its li_edge clock with
+    // the code in force in that clock: e is the phase as a signed number (NRZ codes, RNRZ-L,
+    // half range 1/2 bit) or its bits 30 to 0 as a signed 31-bit number (Bi-phase, folded, half
+    // range 1/4 bit), in units of 2^-32 bit, scaled so that the half range reads 128.
+    ck_err_phase = cf_biphase ? longint'($signed(nc_phase[30:0])) : longint'($signed(nc_phase));
+    ck_err_half_range = cf_biphase ? 64'sd1 <<< 30 : 64'sd1 <<< 31;
+    ck_err_now = floor_div(ck_err_phase * 128, ck_err_half_range);
+    // Lock needs the window's mean proportional step, Kp x mean(e), strictly within 1/64 (NRZ
+    // codes, RNRZ-L) or 1/128 (Bi-phase, whose fold lies 1/4 bit away) of the half range: at kp 3
+    // a mean sample within 16 or 8 of 128, the sum of W samples within 16W or 8W either side,
+    // doubled per kp above 3. Below kp 3 the kp-3 limit stands; the doubling stops at kp 6.
+    ck_kp = (cf_kp_shift == 4'd0) ? 1 : int'(cf_kp_shift);
+    ck_mean_scale = (ck_kp <= 3) ? 0 : (ck_kp >= 6) ? 3 : ck_kp - 3;
+    ck_mean_limit = ((cf_biphase ? 8 : 16) * (16 << cf_lock_window)) << ck_mean_scale;
+    ck_mean_ok = ck_win_err_sum > -ck_mean_limit && ck_win_err_sum < ck_mean_limit;
     // The sampling edges: restart high, the first edge after the release, the edge after a loss
     // or a dropout while acquiring.
     ck_acq_restart = restart || !ck_lk_up || ck_event;
@@ -248,15 +298,27 @@ module bs_port_checker (
     ck_always = (cf_code == CODE_BIPHL) ? ck_win_mid : ck_win_boundary;
     ck_other = (cf_code == CODE_BIPHL) ? ck_win_boundary : ck_win_mid;
     // The lead of the window and the half-bit margin W/4: the half is proven by a lead of at
-    // least W/4 and half a bit off at a lead of at most -W/4; in between neither flip, nor lock,
-    // nor loss.
+    // least W/4 and half a bit off at a lead of at most -W/4, either also by at least 2 o + 2 in
+    // magnitude (only an out-of-phase transition is classed against the wrong half, moving the
+    // lead by 2, a stray by 1: data that gives both halves alike stays within 2 o + 1); in
+    // between neither flip, nor lock, nor loss.
     ck_lead = $signed({1'b0, ck_always}) - $signed({1'b0, ck_other});
     ck_margin = $signed(9'd4 << cf_lock_window);
+    ck_window = 16 << cf_lock_window;
+    ck_out_phase = ck_window - int'(ck_win_inphase);
+    ck_lead_bound = 2 * ck_out_phase + 2;
+    ck_proven = ck_lead >= ck_margin && int'(ck_lead) >= ck_lead_bound;
+    // A pull-in window: its W-th transition among the first 32 counted since the restart.
+    ck_pullin = ck_win_ordinal <= PULLIN_TRANSITIONS;
     // A settled loop: the in-phase count for lock. Only such a window may ask for a flip (while
-    // the loop pulls in, transitions near the quarter-bit border are classed either way).
+    // the loop pulls in, transitions near the quarter-bit border are classed either way); the
+    // error sum plays no part in the flip.
     ck_settled = ck_win_inphase >= cf_lock_count;
-    ck_good = ck_settled && (!cf_biphase || ck_lead >= ck_margin);
-    ck_misaligned = cf_biphase && ck_lead <= -ck_margin;
+    // Lock also needs the mean error near zero and a window past the pull-in span: a loop whose
+    // frequency term still trails the line holds a standing phase error, or is still in its
+    // pull-in transient, that a lucky in-phase count can hide. Neither is used in LOCKED.
+    ck_good = ck_settled && ck_mean_ok && !ck_pullin && (!cf_biphase || ck_proven);
+    ck_misaligned = cf_biphase && ck_lead <= -ck_margin && -int'(ck_lead) >= ck_lead_bound;
     ck_poor = ck_win_inphase < cf_unlock_count || ck_misaligned;
     // Dropout: D counted events with no transition between them. The counted event lies half a
     // bit from the code's transitions in lock: the wrap for Bi-phase-L (a transition at every
@@ -287,6 +349,11 @@ module bs_port_checker (
       ck_state        <= ACQUIRE;
       ck_loss_prev    <= 1'b0;
       ck_flip_exp     <= 1'b0;
+      ck_err_sample   <= 0;
+      ck_err_sum      <= 0;
+      ck_win_err_sum  <= 0;
+      ck_since        <= 0;
+      ck_win_ordinal  <= 0;
     end else begin
       ck_lk_up     <= 1'b1;
       ck_event     <= ck_loss || (ck_dropout && stat_lock == ACQUIRE);
@@ -294,21 +361,31 @@ module bs_port_checker (
       ck_loss_prev <= ck_loss;
       ck_flip_exp  <= ck_judge && stat_lock == ACQUIRE && ck_settled && ck_misaligned;
       ck_ended     <= ck_last;
+      // The sample is read in the li_edge clock; the transition reaches the window in the next
+      // (lf_tr_valid), where it is counted, or dropped by a sampling edge, with its classes.
+      if (li_edge) ck_err_sample <= ck_err_now;
+      // The pull-in count takes exactly the transitions the window counts.
+      if (ck_acq_restart) ck_since <= 0;
+      else if (lf_tr_valid && ck_since < SINCE_HOLD) ck_since <= ck_since + 1;
+      if (ck_last) ck_win_ordinal <= ck_since + 1;
       if (ck_acq_restart || ck_last) begin
         ck_seen     <= 8'd0;
         ck_inphase  <= 8'd0;
         ck_boundary <= 8'd0;
         ck_mid      <= 8'd0;
+        ck_err_sum  <= 0;
       end else if (lf_tr_valid) begin
         ck_seen     <= ck_seen + 8'd1;
         ck_inphase  <= ck_inphase + {7'd0, lf_tr_inphase};
         ck_boundary <= ck_boundary + {7'd0, !lf_tr_mid};
         ck_mid      <= ck_mid + {7'd0, lf_tr_mid};
+        ck_err_sum  <= ck_err_sum + ck_err_sample;
       end
       if (ck_last) begin
         ck_win_inphase  <= ck_inphase + {7'd0, lf_tr_inphase};
         ck_win_boundary <= ck_boundary + {7'd0, !lf_tr_mid};
         ck_win_mid      <= ck_mid + {7'd0, lf_tr_mid};
+        ck_win_err_sum  <= ck_err_sum + ck_err_sample;
       end
       if (ck_acq_restart || lf_tr_valid || ck_dropout) ck_quiet <= 9'd0;
       else if (ck_counted_event) ck_quiet <= ck_quiet + 9'd1;
@@ -317,10 +394,44 @@ module bs_port_checker (
 
   a_sampling_edge :
   assert property (@(posedge clk) disable iff (!rs_rst_n) lk_restart == ck_acq_restart);
-  // ACQUIRE to LOCKED only at a judged window with the lock count (and the half proven); LOCKED to
-  // ACQUIRE at a restart, a poor window or a dropout.
+  // ACQUIRE to LOCKED only at a judged window past the pull-in span with the lock count, the error
+  // sum within its limit (and the half proven); LOCKED to ACQUIRE at a restart, a poor window or a
+  // dropout.
   a_lock_state :
   assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock == ck_state);
+  // Each lock on its own: from a judged window, never a pull-in window (at most 32 transitions
+  // counted since the restart), always inside the mean limit and, for Bi-phase, with the half
+  // proven beyond the out-of-phase bound; each flip from a window half a bit off beyond it.
+  a_lock_at_judgement :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      stat_lock
+  ) == ACQUIRE && stat_lock == LOCKED |-> $past(
+      ck_judge
+  ));
+  a_no_lock_in_pullin :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      stat_lock
+  ) == ACQUIRE && stat_lock == LOCKED |-> $past(
+      ck_win_ordinal
+  ) > PULLIN_TRANSITIONS);
+  a_lock_needs_mean :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      stat_lock
+  ) == ACQUIRE && stat_lock == LOCKED |-> $past(
+      ck_mean_ok
+  ));
+  a_lock_half_proven :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      stat_lock
+  ) == ACQUIRE && stat_lock == LOCKED && $past(
+      cf_biphase
+  ) |-> $past(
+      ck_proven
+  ));
+  a_flip_half_off :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && lk_flip |-> $past(
+      ck_misaligned
+  ));
   // One flip, in the clock after an acquiring window with the in-phase count for lock found the
   // NCO half a bit off.
   a_flip :
