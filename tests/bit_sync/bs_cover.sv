@@ -1,8 +1,8 @@
 // bs_cover.sv: cover properties of the bit synchronizer's test plan, one label each, written from
 // the specification ("Test plan", "Lock detection", "Configuration", "Line input", "NCO and bit
-// timing", "Loop filter", "Bi-phase half-bit ambiguity", "Reset and restart"), seen from the ports
-// of pcm_bit_sync and the nets between its units. Bound by bs_cover_bind.sv; a point counts when it
-// is hit in any test (tests/coverage_report.sh). Verilator builds only.
+// timing", "Phase detector", "Loop filter", "Bit decision", "Bi-phase half-bit ambiguity", "Reset
+// and restart"), seen from the ports of pcm_bit_sync and the nets between its units. Bound by
+// bs_cover_bind.sv in Verilator builds; a point counts when any test hits it (coverage_report.sh).
 module bs_cover (
     input logic        clk,
     input logic        rst_n,
@@ -25,11 +25,14 @@ module bs_cover (
     input logic        li_level,
     input logic        li_edge,
     // NCO and sampled configuration
+    input logic [31:0] nc_phase,
+    input logic [31:0] nc_step,
     input logic        nc_wrap,
     input logic        nc_mid,
     input logic        nc_flip,
     input logic [ 2:0] cf_code,
     input logic        cf_biphase,
+    input logic [ 3:0] cf_kp_shift,
     input logic [31:0] cf_inc,
     input logic [31:0] cf_freq_limit,
     input logic [ 1:0] cf_lock_window,
@@ -61,6 +64,13 @@ module bs_cover (
   localparam logic [8:0] QUIET_MAX = 9'd511;
   localparam logic [63:0] HALF_TURN = 64'h0000_0000_8000_0000;
   localparam integer CFG_W = 3 + 32 + 4 + 4 + 2 + 8 + 8 + 8;
+  // Lock's limit on a window's error sum, L = 16 W 2^s error-sample units for the NRZ codes and
+  // RNRZ-L, 8 W 2^s for Bi-phase (the detector's half range is 128), s from kp: 0 up to kp 3, 1 at
+  // kp 4, 2 at kp 5, 3 from kp 6; the upper quarter of the range it allows starts at 3L/4.
+  localparam integer MEAN_LIMIT_PER_TR_NRZ = 16;
+  localparam integer MEAN_LIMIT_PER_TR_BIPHASE = 8;
+  // The pull-in span: the first 32 transitions counted after an acquisition restart.
+  localparam logic [5:0] PULLIN_TRANSITIONS = 6'd32;
 
   logic [CFG_W-1:0] cv_cfg;
   logic [      8:0] cv_window;
@@ -73,9 +83,18 @@ module bs_cover (
   logic [      9:0] cv_other;
   logic [      9:0] cv_margin;  // the half-bit margin, W/4
   logic             cv_unproven;  // the judged window's lead strictly between -W/4 and W/4
+  logic [      9:0] cv_bound;  // 2o + 2, o the judged window's transitions out of phase
+  logic             cv_proven;  // its lead at least W/4 and at least 2o + 2: the half proven
+  logic             cv_off_bound;  // its lead at most -W/4 and -(2o + 2): half a bit off
+  logic             cv_pullin;  // it ends within the pull-in span: a pull-in window
   logic             cv_acq_judge;  // a Bi-phase window judged while acquiring
   logic             cv_settled;  // the judged window has the in-phase count for lock
-  logic             cv_off;  // the judged window's lead at most -W/4: half a bit off
+  logic [      1:0] cv_mean_shift;  // s of the limit L, from the sampled kp
+  logic             cv_mean_ok;  // the judged window's error sum strictly within -L..L
+  logic             cv_mean_near;  // the judged window's error sum of magnitude 3L/4 or more
+  logic             cv_mean_wide;  // ... of magnitude L at kp 3 or more: outside that limit
+  logic             cv_half_ok;  // NRZ, or the judged Bi-phase window's half proven
+  logic             cv_off;  // the judged window's lead at most -W/4
   logic             cv_count_event;  // the dropout's counted event: a wrap for Bi-phase-L, else mid
   logic [CFG_W-1:0] cv_cfg_q;  // the ports at the last sampling edge
   logic             cv_code7_q;  // code 7 at the last sampling edge
@@ -94,9 +113,12 @@ module bs_cover (
   logic             cv_mid_prev_q;
   logic             cv_flip_first_q;  // a flip applied at the last edge, two after a wrap
   logic             cv_flip_second_q;  // a flip applied at the last edge, two after a mid event
-  logic             cv_unproven_q;  // the last edge judged an unproven window with enough in phase
-  logic             cv_proven_q;  // the last edge judged a lead of W/4 with enough in phase
-  logic             cv_off_q;  // the last edge judged a lead of -W/4 with enough in phase
+  logic             cv_unproven_q;  // the last edge judged an unproven window, counts and mean in
+  logic             cv_proven_q;  // the last edge judged a lead of W/4 and the rest for lock
+  logic             cv_bound_q;  // ... a lead of 2o + 2 above W/4 and the rest for lock
+  logic             cv_short_q;  // ... a lead from W/4 up to 2o + 1 and the rest for lock
+  logic             cv_off_q;  // the last edge judged a lead of -W/4, 2o + 2 at most W/4
+  logic             cv_off_short_q;  // ... a lead from -W/4 down to -(2o + 1), enough in phase
   logic             cv_off_unsettled_q;  // the last edge judged half a bit off, too few in phase
   logic             cv_flip_wait_q;  // a flip requested and not yet applied
   logic             cv_unproven_lock_q;  // the last edge judged an unproven window in lock
@@ -104,6 +126,54 @@ module bs_cover (
   logic             cv_flipped_q;  // a half-bit flip since the last sampling edge
   logic             cv_poor_judge_q;  // in lock, a window judged below the unlock count
   logic             cv_change_in_lock_q;  // a port changed while locked, over a cell end
+  logic [      5:0] cv_since_q;  // transitions counted since the last sampling edge, up to 33
+  // Lock's error sum: each transition's error sample, summed over the window as the lock detector
+  // counts it (cleared at each sampling edge and window end).
+  byte              cv_err_sample;  // this clock's phase read as a transition's error sample
+  byte              cv_err_q;  // the error sample of the transition in cv_tr_q
+  logic [      8:0] cv_tr_count_q;  // transitions of the open window
+  int               cv_err_acc_q;  // their error sum
+  int               cv_win_err_q;  // the error sum of the last window to end
+  int               cv_mean_limit;  // L
+  int               cv_mean_near_limit;  // 3L/4
+  int               cv_mean_per_tr;  // 16 for the NRZ codes and RNRZ-L, 8 for Bi-phase
+  int               cv_mean_kp3_limit;  // L at kp 3: 16W NRZ, 8W Bi-phase
+  logic             cv_refused_q;  // the last edge judged, acquiring, the counts with the sum out
+  logic             cv_flip_wide_q;  // ... a Bi-phase window half a bit off with the sum out
+  logic             cv_pullin_q;  // ... a pull-in window with the rest for lock
+  logic             cv_pullin_flip_q;  // ... a pull-in window half a bit off, enough in phase
+  logic             cv_near_q;  // ... a sum within but of magnitude 3L/4 or more
+  logic             cv_kp_wide_q;  // ... at kp 4 or more, a sum within L, not within L at kp 3
+  // Bi-phase bit decision: each half cell's sum over its counted band (bits 30 and 29 of the phase
+  // at the middle of the clock differ) and over every sample, and whether a sample outside the
+  // band was high or low.
+  logic [     30:0] cv_centre;  // the phase at the middle of this clock, bits 30 to 0
+  logic             cv_counted;  // this clock's sample lies in the counted band
+  logic             cv_half_start;  // this clock's sample is the first of a new half cell
+  int               cv_level;  // this clock's sample as +1 or -1
+  int               cv_band_q;  // the open half: counted sum
+  int               cv_full_q;  // ... sum over every sample
+  logic             cv_out_high_q;  // ... a high sample outside the band
+  logic             cv_out_low_q;  // ... a low sample outside the band
+  logic             cv_half_lock_q;  // ... stat_lock in each of its clocks
+  int               cv_h1_band_q;  // the first half of the current cell, closed at its mid event
+  int               cv_h1_full_q;
+  logic             cv_h1_high_q;
+  logic             cv_h1_low_q;
+  logic             cv_h1_lock_q;
+  int               cv_h2_band_q;  // the second half of the cell before, closed at the wrap
+  int               cv_h2_full_q;
+  logic             cv_h2_high_q;
+  logic             cv_h2_low_q;
+  logic             cv_h2_lock_q;
+  int               cv_b_band;  // the half that a decision at this wrap weighs against the first
+  int               cv_b_full;
+  logic             cv_b_high;
+  logic             cv_b_low;
+  logic             cv_b_lock;
+  logic             cv_decide;  // the decision at this wrap, from the counted sums
+  logic             cv_excluded_q;  // the last wrap decided in lock with a wrong sample left out
+  logic             cv_band_decides_q;  // ... a clean transition that sums of every sample miss
   // Never cleared, so that the runs before each reset of a test still count.
   logic [      6:0] cv_fast_codes_q;  // codes locked at their fastest rate
   logic [      3:0] cv_windows_q;  // window sizes that gave lock
@@ -140,8 +210,50 @@ module bs_cover (
   assign cv_margin = {1'b0, cv_window >> 2};
   assign cv_unproven = cv_always + cv_margin > cv_other && cv_other + cv_margin > cv_always;
   assign cv_acq_judge = cv_judge && cf_biphase && !stat_lock;
-  assign cv_settled = lk_win_inphase_q >= cf_lock_count;
   assign cv_off = cv_other >= cv_always + cv_margin;
+  // Only an out-of-phase transition can be classed against the wrong half (moving the lead by 2, a
+  // stray by 1), so a lead proves the half, or finds it half a bit off, only when it is also at
+  // least 2o + 2.
+  assign cv_bound = {cv_window - {1'b0, lk_win_inphase_q}, 1'b0} + 10'd2;
+  assign cv_proven = cv_always >= cv_other + cv_margin && cv_always >= cv_other + cv_bound;
+  assign cv_off_bound = cv_other >= cv_always + cv_margin && cv_other >= cv_always + cv_bound;
+  // A window whose W-th transition lies within the pull-in span never gives lock; it may flip.
+  assign cv_pullin = cv_since_q <= PULLIN_TRANSITIONS;
+  assign cv_settled = lk_win_inphase_q >= cf_lock_count;
+  // Lock, beside the in-phase count and for Bi-phase the half proven, needs the window's error sum
+  // strictly within -L..L: the loop on the line's rate, its mean proportional step within 1/64
+  // (NRZ) or 1/128 (Bi-phase) of the detector's half range. The flip does not read the sum.
+  assign cv_mean_shift = (cf_kp_shift <= 4'd3) ? 2'd0 : (cf_kp_shift == 4'd4) ? 2'd1 :
+      (cf_kp_shift == 4'd5) ? 2'd2 : 2'd3;
+  assign cv_mean_per_tr = cf_biphase ? MEAN_LIMIT_PER_TR_BIPHASE : MEAN_LIMIT_PER_TR_NRZ;
+  assign cv_mean_kp3_limit = cv_mean_per_tr * $signed({23'd0, cv_window});
+  assign cv_mean_limit = cv_mean_kp3_limit <<< cv_mean_shift;
+  // L is a multiple of 4 (W at least 16).
+  assign cv_mean_near_limit = 3 * (cv_mean_limit >>> 2);
+  assign cv_mean_ok = cv_win_err_q > -cv_mean_limit && cv_win_err_q < cv_mean_limit;
+  assign cv_mean_near = cv_win_err_q >= cv_mean_near_limit || cv_win_err_q <= -cv_mean_near_limit;
+  assign cv_mean_wide = cv_win_err_q >= cv_mean_kp3_limit || cv_win_err_q <= -cv_mean_kp3_limit;
+  assign cv_half_ok = !cf_biphase || cv_proven;
+  // The error sample: the phase's top 8 bits with the detector's half range at 128, bits 31 to 24
+  // for the NRZ codes and RNRZ-L (+-1/2 bit), 30 to 23 for Bi-phase (the fold, +-1/4 bit), read
+  // with the code in force in the li_edge clock.
+  assign cv_err_sample = cf_biphase ? nc_phase[30:23] : nc_phase[31:24];
+  // Bi-phase counts a sample in its half cell only when the phase at the middle of its clock (the
+  // clock's phase plus half its step) lies 1/8 to 3/8 or 5/8 to 7/8 of the cell; the NRZ codes
+  // count every sample. The sample of an event's clock opens the new half.
+  assign cv_centre = nc_phase[30:0] + nc_step[31:1];
+  assign cv_counted = !cf_biphase || cv_centre[30] != cv_centre[29];
+  assign cv_half_start = nc_wrap || (nc_mid && cf_biphase);
+  assign cv_level = li_level ? 32'sd1 : -32'sd1;
+  // At a wrap the decision weighs the cell's first half against its second (Bi-phase-L, across
+  // the mid-cell) or against the second half of the cell before (-M and -S, across the boundary).
+  assign cv_b_band = (cf_code == BIPHL) ? cv_band_q : cv_h2_band_q;
+  assign cv_b_full = (cf_code == BIPHL) ? cv_full_q : cv_h2_full_q;
+  assign cv_b_high = (cf_code == BIPHL) ? cv_out_high_q : cv_h2_high_q;
+  assign cv_b_low = (cf_code == BIPHL) ? cv_out_low_q : cv_h2_low_q;
+  assign cv_b_lock = (cf_code == BIPHL) ? cv_half_lock_q : cv_h2_lock_q;
+  // Ties decide 0: the first half is high only when its sum exceeds the other's.
+  assign cv_decide = cv_h1_band_q > cv_b_band;
   // Bi-phase-L's transitions sit on every mid-cell, so its dropout counts wraps; every other
   // code's lie on boundaries (all of them for -M and -S), so it counts mid events.
   assign cv_count_event = (cf_code == BIPHL) ? nc_wrap : nc_mid;
@@ -176,7 +288,10 @@ module bs_cover (
       cv_flip_second_q    <= 1'b0;
       cv_unproven_q       <= 1'b0;
       cv_proven_q         <= 1'b0;
+      cv_bound_q          <= 1'b0;
+      cv_short_q          <= 1'b0;
       cv_off_q            <= 1'b0;
+      cv_off_short_q      <= 1'b0;
       cv_off_unsettled_q  <= 1'b0;
       cv_flip_wait_q      <= 1'b0;
       cv_unproven_lock_q  <= 1'b0;
@@ -184,6 +299,34 @@ module bs_cover (
       cv_flipped_q        <= 1'b0;
       cv_poor_judge_q     <= 1'b0;
       cv_change_in_lock_q <= 1'b0;
+      cv_err_q            <= '0;
+      cv_tr_count_q       <= '0;
+      cv_err_acc_q        <= '0;
+      cv_win_err_q        <= '0;
+      cv_refused_q        <= 1'b0;
+      cv_flip_wide_q      <= 1'b0;
+      cv_pullin_q         <= 1'b0;
+      cv_pullin_flip_q    <= 1'b0;
+      cv_since_q          <= '0;
+      cv_near_q           <= 1'b0;
+      cv_kp_wide_q        <= 1'b0;
+      cv_band_q           <= '0;
+      cv_full_q           <= '0;
+      cv_out_high_q       <= 1'b0;
+      cv_out_low_q        <= 1'b0;
+      cv_half_lock_q      <= 1'b0;
+      cv_h1_band_q        <= '0;
+      cv_h1_full_q        <= '0;
+      cv_h1_high_q        <= 1'b0;
+      cv_h1_low_q         <= 1'b0;
+      cv_h1_lock_q        <= 1'b0;
+      cv_h2_band_q        <= '0;
+      cv_h2_full_q        <= '0;
+      cv_h2_high_q        <= 1'b0;
+      cv_h2_low_q         <= 1'b0;
+      cv_h2_lock_q        <= 1'b0;
+      cv_excluded_q       <= 1'b0;
+      cv_band_decides_q   <= 1'b0;
     end else begin
       cv_up_q           <= 1'b1;
       cv_lock_prev_q    <= stat_lock;
@@ -213,14 +356,88 @@ module bs_cover (
       cv_mid_prev_q <= nc_mid;
       cv_flip_first_q <= nc_flip && cv_wrap_prev_q && !nc_wrap && !nc_mid;
       cv_flip_second_q <= nc_flip && cv_mid_prev_q && !nc_wrap && !nc_mid;
-      // Half-bit margin: a lead of W/4 proves the half, -W/4 is half a bit off, one in between
-      // leaves it unproven.
+      // Half-bit margin: a lead of W/4 (and 2o + 2) proves the half, -W/4 (and -(2o + 2)) is half
+      // a bit off, one in between leaves it unproven.
       // The flip, like lock, reads the classes only from a window with the in-phase count for
-      // lock.
-      cv_unproven_q <= cv_acq_judge && cv_unproven && cv_settled;
-      cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin && cv_settled;
-      cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin && cv_settled;
+      // lock; lock also needs the error sum within -L..L and a window past the pull-in span, so
+      // the points on lock take only such windows, where the half alone decides.
+      cv_unproven_q <= cv_acq_judge && cv_unproven && cv_settled && cv_mean_ok && !cv_pullin;
+      cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin && cv_margin >= cv_bound &&
+          cv_settled && cv_mean_ok && !cv_pullin;
+      cv_bound_q <= cv_acq_judge && cv_always == cv_other + cv_bound && cv_bound > cv_margin &&
+          cv_settled && cv_mean_ok && !cv_pullin;
+      cv_short_q <= cv_acq_judge && cv_always >= cv_other + cv_margin && !cv_proven &&
+          cv_settled && cv_mean_ok && !cv_pullin;
+      cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin && cv_margin >= cv_bound &&
+          cv_settled;
+      cv_off_short_q <= cv_acq_judge && cv_off && !cv_off_bound && cv_settled;
       cv_off_unsettled_q <= cv_acq_judge && cv_off && !cv_settled;
+      // A window's error samples are summed over the transitions that its in-phase count counts: a
+      // transition that reaches the count in a sampling edge's clock (E+5) is dropped, one whose
+      // li_edge clock ends at the sampling edge (E+4) opens the new window.
+      if (li_edge) cv_err_q <= cv_err_sample;
+      if (lk_restart) begin
+        cv_tr_count_q <= '0;
+        cv_err_acc_q  <= '0;
+      end else if (cv_tr_q) begin
+        if (cv_tr_count_q + 9'd1 == cv_window) begin
+          cv_tr_count_q <= '0;
+          cv_err_acc_q  <= '0;
+          cv_win_err_q  <= cv_err_acc_q + 32'(cv_err_q);
+        end else begin
+          cv_tr_count_q <= cv_tr_count_q + 9'd1;
+          cv_err_acc_q  <= cv_err_acc_q + 32'(cv_err_q);
+        end
+      end
+      // While acquiring: a window with the in-phase count (and for Bi-phase the half proven) whose
+      // sum lies outside -L..L; a Bi-phase window half a bit off with the in-phase count whose sum
+      // lies outside; a pull-in window with all else for lock, and half a bit off; a sum in the
+      // upper quarter of the range allowed; at kp 4 or more a sum allowed that the limit at kp 3
+      // would refuse.
+      cv_refused_q <= cv_judge && !stat_lock && cv_settled && cv_half_ok && !cv_mean_ok &&
+          !cv_pullin;
+      cv_flip_wide_q <= cv_acq_judge && cv_off_bound && cv_settled && !cv_mean_ok;
+      cv_pullin_q <= cv_judge && !stat_lock && cv_settled && cv_half_ok && cv_mean_ok && cv_pullin;
+      cv_pullin_flip_q <= cv_acq_judge && cv_off_bound && cv_settled && cv_pullin;
+      if (lk_restart) cv_since_q <= '0;
+      else if (cv_tr_q && cv_since_q <= PULLIN_TRANSITIONS) cv_since_q <= cv_since_q + 6'd1;
+      cv_near_q <= cv_judge && !stat_lock && cv_mean_ok && cv_mean_near;
+      cv_kp_wide_q <= cv_judge && !stat_lock && cv_mean_ok && cv_mean_wide && cf_kp_shift >= 4'd4;
+      // Half cells of the bit decision; the decision at a wrap, in lock over both halves it weighs.
+      cv_excluded_q <= 1'b0;
+      cv_band_decides_q <= 1'b0;
+      if (nc_wrap && cf_biphase && stat_lock && cv_h1_lock_q && cv_b_lock) begin
+        cv_excluded_q <= (cv_decide ? cv_h1_low_q : cv_h1_high_q) ||
+            (cv_decide ? cv_b_high : cv_b_low);
+        cv_band_decides_q <= ((cv_h1_band_q > 0 && cv_b_band < 0) ||
+            (cv_h1_band_q < 0 && cv_b_band > 0)) && cv_decide != (cv_h1_full_q > cv_b_full);
+      end
+      if (nc_wrap) begin
+        cv_h2_band_q <= cv_band_q;
+        cv_h2_full_q <= cv_full_q;
+        cv_h2_high_q <= cv_out_high_q;
+        cv_h2_low_q  <= cv_out_low_q;
+        cv_h2_lock_q <= cv_half_lock_q;
+      end else if (nc_mid && cf_biphase) begin
+        cv_h1_band_q <= cv_band_q;
+        cv_h1_full_q <= cv_full_q;
+        cv_h1_high_q <= cv_out_high_q;
+        cv_h1_low_q  <= cv_out_low_q;
+        cv_h1_lock_q <= cv_half_lock_q;
+      end
+      if (cv_half_start) begin
+        cv_band_q      <= cv_counted ? cv_level : 32'sd0;
+        cv_full_q      <= cv_level;
+        cv_out_high_q  <= !cv_counted && li_level;
+        cv_out_low_q   <= !cv_counted && !li_level;
+        cv_half_lock_q <= stat_lock;
+      end else begin
+        if (cv_counted) cv_band_q <= cv_band_q + cv_level;
+        cv_full_q <= cv_full_q + cv_level;
+        if (!cv_counted && li_level) cv_out_high_q <= 1'b1;
+        if (!cv_counted && !li_level) cv_out_low_q <= 1'b1;
+        cv_half_lock_q <= cv_half_lock_q && stat_lock;
+      end
       // A flip request waits in the NCO for its edge; an acquisition restart drops it.
       cv_flip_wait_q <= (lk_flip || cv_flip_wait_q) && !nc_flip && !lk_restart;
       cv_unproven_lock_q <= cv_judge && cf_biphase && stat_lock && cv_unproven &&
@@ -250,13 +467,15 @@ module bs_cover (
       if (!cv_cfg_biphase && cfg_nco_inc > INC_MAX_NRZ) cv_inc_clamps_q[1] <= 1'b1;
       if (cv_cfg_biphase && cfg_nco_inc > INC_MAX_BIPHASE) cv_inc_clamps_q[2] <= 1'b1;
     end
-    // Lock count 0 gives lock; an unlock count above W loses it; a lock count above W refuses a
-    // window of W in-phase transitions; unlock count 0 keeps lock through a poor window.
+    // Lock count 0 gives lock (from a window whose error sum is within -L..L, past the pull-in
+    // span); an unlock count above W loses it; a lock count above W refuses a window of W in-phase
+    // transitions whose sum is within, past the pull-in span, so that the count alone refuses it;
+    // unlock count 0 keeps lock through a poor window.
     if (cv_lock_rise && cf_lock_count == 8'd0) cv_count_edges_q[0] <= 1'b1;
     if (cv_loss && cv_poor_judge_q && {1'b0, cf_unlock_count} > cv_window)
       cv_count_edges_q[1] <= 1'b1;
     if (cv_judge && !stat_lock && {1'b0, lk_win_inphase_q} == cv_window &&
-        {1'b0, cf_lock_count} > cv_window)
+        {1'b0, cf_lock_count} > cv_window && cv_mean_ok && !cv_pullin)
       cv_count_edges_q[2] <= 1'b1;
     if (cv_judge && stat_lock && cf_unlock_count == 8'd0 && lk_win_inphase_q < cf_lock_count)
       cv_count_edges_q[3] <= 1'b1;
@@ -325,8 +544,9 @@ module bs_cover (
   cp_biphase_flip_then_lock :
   cover property (@(posedge clk) cv_lock_rise && cf_biphase && cv_flipped_q);
 
-  // Cover point: while acquiring, a Bi-phase window with a lead strictly between -W/4 and W/4
-  // and enough in phase for lock: no lock and no flip at its judgement.
+  // Cover point: while acquiring, a Bi-phase window with a lead strictly between -W/4 and W/4,
+  // enough in phase for lock, its error sum within -L..L and past the pull-in span: no lock and no
+  // flip at its judgement.
   cp_biphase_half_unproven :
   cover property (@(posedge clk) rs_rst_n && cv_unproven_q && !stat_lock && !lk_flip);
 
@@ -335,19 +555,78 @@ module bs_cover (
   cp_biphase_unproven_keeps_lock :
   cover property (@(posedge clk) rs_rst_n && cv_unproven_lock_q && stat_lock);
 
-  // Cover point: the half proven at a lead of exactly W/4: lock.
+  // Cover point: the half proven at a lead of exactly W/4 (2o + 2 no more than that), with the
+  // in-phase count, the error sum within -L..L and past the pull-in span: lock.
   cp_biphase_proven_at_margin :
   cover property (@(posedge clk) rs_rst_n && cv_proven_q && stat_lock);
 
-  // Cover point: half a bit off at a lead of exactly -W/4 while acquiring, with the in-phase count
-  // for lock: a flip.
+  // Cover point: the half proven at a lead of exactly 2o + 2, above W/4, with all else for lock:
+  // lock.
+  cp_biphase_proven_at_bound :
+  cover property (@(posedge clk) rs_rst_n && cv_bound_q && stat_lock);
+
+  // Cover point: while acquiring, a lead of W/4 or more but below 2o + 2, with all else for lock:
+  // the half unproven, no lock.
+  cp_biphase_proof_below_bound :
+  cover property (@(posedge clk) rs_rst_n && cv_short_q && !stat_lock && !lk_flip);
+
+  // Cover point: half a bit off at a lead of exactly -W/4 (2o + 2 no more than W/4) while
+  // acquiring, with the in-phase count for lock: a flip.
   cp_biphase_off_at_margin :
   cover property (@(posedge clk) rs_rst_n && cv_off_q && lk_flip);
+
+  // Cover point: while acquiring, a lead of -W/4 or less but above -(2o + 2), with the in-phase
+  // count for lock: not half a bit off, no flip.
+  cp_biphase_off_below_bound :
+  cover property (@(posedge clk) rs_rst_n && cv_off_short_q && !lk_flip);
 
   // Cover point: while acquiring, a window half a bit off (a lead of at most -W/4) without the
   // in-phase count for lock: no flip.
   cp_biphase_off_unsettled :
   cover property (@(posedge clk) rs_rst_n && cv_off_unsettled_q && !lk_flip);
+
+  // Cover point: while acquiring, a window past the pull-in span with the in-phase count for lock
+  // (and for Bi-phase the half proven) whose error sum lies outside -L..L: no lock at its
+  // judgement (and no dropout found there).
+  cp_lock_refused_mean :
+  cover property (@(posedge clk) rs_rst_n && cv_refused_q && !stat_lock && !lk_restart);
+
+  // Cover point: while acquiring, a Bi-phase window half a bit off with the in-phase count for
+  // lock whose error sum lies outside -L..L: a flip, which reads no sum.
+  cp_flip_mean_outside :
+  cover property (@(posedge clk) rs_rst_n && cv_flip_wide_q && lk_flip);
+
+  // Cover point: a pull-in window (its W-th transition among the first 32 counted after an
+  // acquisition restart) with the in-phase count, the error sum within -L..L and for Bi-phase the
+  // half proven: no lock (and no dropout found there).
+  cp_lock_refused_pull_in :
+  cover property (@(posedge clk) rs_rst_n && cv_pullin_q && !stat_lock && !lk_restart);
+
+  // Cover point: a pull-in window of a Bi-phase acquisition half a bit off with the in-phase count
+  // for lock: a flip, which a pull-in window may give.
+  cp_flip_in_pull_in :
+  cover property (@(posedge clk) rs_rst_n && cv_pullin_flip_q && lk_flip);
+
+  // Cover point: lock from a window whose error sum has a magnitude of 3L/4 or more, the upper
+  // quarter of the range that lock allows.
+  cp_lock_mean_near_limit :
+  cover property (@(posedge clk) rs_rst_n && cv_near_q && stat_lock);
+
+  // Cover point: lock at kp 4 or more from a window whose error sum is beyond the limit at kp 3
+  // (16W NRZ, 8W Bi-phase) and within the kp's own.
+  cp_lock_mean_kp_scaled :
+  cover property (@(posedge clk) rs_rst_n && cv_kp_wide_q && stat_lock);
+
+  // Cover point: in lock, a Bi-phase decision whose half cells held a sample outside the counted
+  // band on the level opposite to the one decided for that half: the band kept a wrong sample out.
+  cp_biphase_band_excluded :
+  cover property (@(posedge clk) rs_rst_n && cv_excluded_q);
+
+  // Cover point: in lock, a Bi-phase decision whose two half cells' counted sums have opposite
+  // signs (the straddled transition seen clean) while sums of the same half cells over every sample
+  // tie or decide the other way: the band made the decision.
+  cp_biphase_band_decides :
+  cover property (@(posedge clk) rs_rst_n && cv_band_decides_q);
 
   // Cover point: a flip requested and not yet applied when an acquisition restart comes, which
   // drops it: the restart's edge applies none.

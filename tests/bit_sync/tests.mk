@@ -35,3 +35,5 @@ GLS_TESTS_bit_sync := bs_gls_reset bs_reset
 COVER_bit_sync := $(BS_T)/bs_cover.sv $(BS_T)/bs_cover_bind.sv
 # Mutation campaign: 30 drawn faults of the block's own units.
 MUTANTS_bit_sync := $(BS_T)/mutants/mutants.tsv
+# Hand-made faults of the lock rule, the error sample and the counted band, beside the draw.
+MUTANTS_HANDMADE_bit_sync := $(BS_T)/mutants/handmade.tsv

@@ -27,9 +27,10 @@ module bs_filter_lock_pair (
     output wire [15:0] stat_lock_losses
 );
 
-  wire lf_tr_valid;
-  wire lf_tr_inphase;
-  wire lf_tr_mid;
+  wire       lf_tr_valid;
+  wire       lf_tr_inphase;
+  wire       lf_tr_mid;
+  wire [7:0] lf_tr_err;
 
   bs_loop_filter u_loop_filter (
       .clk          (clk),
@@ -45,7 +46,8 @@ module bs_filter_lock_pair (
       .lf_freq      (lf_freq),
       .lf_tr_valid  (lf_tr_valid),
       .lf_tr_inphase(lf_tr_inphase),
-      .lf_tr_mid    (lf_tr_mid)
+      .lf_tr_mid    (lf_tr_mid),
+      .lf_tr_err    (lf_tr_err)
   );
 
   bs_lock u_lock (
@@ -55,10 +57,12 @@ module bs_filter_lock_pair (
       .lf_tr_valid     (lf_tr_valid),
       .lf_tr_inphase   (lf_tr_inphase),
       .lf_tr_mid       (lf_tr_mid),
+      .lf_tr_err       (lf_tr_err),
       .nc_wrap         (nc_wrap),
       .nc_mid          (nc_mid),
       .cf_code         (cf_code),
       .cf_biphase      (cf_biphase),
+      .cf_kp_shift     (cf_kp_shift),
       .cf_lock_window  (cf_lock_window),
       .cf_lock_count   (cf_lock_count),
       .cf_unlock_count (cf_unlock_count),
