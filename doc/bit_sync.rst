@@ -37,16 +37,18 @@ Block diagram
         |        |  detector (fold), P and  |
         |        |  I shifts, clamped f     |------------------+ lf_tr_valid,
         |        +---+----------+-----------+                  | lf_tr_inphase,
-        |            | lf_pcorr | lf_freq                      | lf_tr_mid
-        |        +---v----------v-----------+                  |
+        |            | lf_pcorr | lf_freq                      | lf_tr_mid,
+        |        +---v----------v-----------+                  | lf_tr_err
         |        | bs_nco  32-bit phase,    |<-- lk_flip       |
         |        |  wrap and mid events     |                  |
         |        +---+----------------------+                  |
         |            | nc_phase (to the loop filter),          |
-        |            | nc_wrap, nc_mid                         |
+        |            | nc_phase_band (bits 30..29 of phase     |
+        |            |  + step/2), nc_wrap, nc_mid             |
    +----v------------v----------------+   +--------------------v-------------+
    | bs_integrate  integrate and dump |   | bs_lock  window of transitions,  |
-   |  per cell / per half cell        |   |  in-phase count, half-bit check, |
+   |  per cell; for Bi-phase per half |   |  in-phase count and error sum,   |
+   |  cell, over its middle half      |   |  pull-in span, half-bit check,   |
    +----+-----------------------------+   |  dropout, lock state, losses,    |
         | id_valid, id_level, id_soft,    |  acquisition restart             |
         | id_head, id_mid                 +----+-----------------------------+
@@ -70,17 +72,23 @@ unit                    job
                         transition detector
 ``bs_loop_filter``      phase detector (the NCO phase at each transition, folded onto the
                         half bit for Bi-phase), proportional and integral terms as
-                        shifts, the frequency term and its clamp, the in-phase and
-                        half-bit class flags for the lock detector
+                        shifts, the frequency term and its clamp; per transition, the
+                        in-phase and half-bit class flags and an 8-bit error sample
+                        (``lf_tr_err``) for the lock detector
 ``bs_nco``              32-bit phase accumulator, its step (increment plus frequency
-                        term), the cell (wrap) and mid-cell events, the half-bit flip
-``bs_integrate``        integrate-and-dump sums over each cell, or each half cell for
-                        Bi-phase; the cell decisions (NRZ level, Bi-phase-L bit,
+                        term), the cell (wrap) and mid-cell events, the half-bit flip;
+                        the phase band at the middle of each clock (``nc_phase_band``)
+                        for the bit decision
+``bs_integrate``        integrate-and-dump sums over each cell, or for Bi-phase over the
+                        middle half of each half cell (``nc_phase_band`` from
+                        ``bs_nco``); the cell decisions (NRZ level, Bi-phase-L bit,
                         Bi-phase first-half level)
 ``bs_decoder``          line-code decode, the derandomizer for RNRZ-L, the bit strobe and
                         bit, the regenerated bit clock and data
-``bs_lock``             lock detector, half-bit ambiguity check, dropout timer, lock
-                        losses counter, acquisition restart and configuration sampling
+``bs_lock``             lock detector (each window's in-phase count and error sum, the
+                        pull-in span after each acquisition restart), half-bit ambiguity
+                        check, dropout timer, lock losses counter, acquisition restart
+                        and configuration sampling
 ``wp_reset_sync``       reset synchronizer wrapper (shared)
 ``wp_sync_bit``         two-flop synchronizer wrapper (shared)
 ``wp_derandomizer``     IRIG 106 derandomizer, 15 stages (shared)
@@ -109,8 +117,8 @@ port                        dir   width  reset  meaning
 ``cfg_kp_shift``            in    4      --     proportional gain Kp = 2^-kp_shift
 ``cfg_ki_shift``            in    4      --     integral gain, relative to the bit rate
 ``cfg_lock_window``         in    2      --     lock window W = 16 x 2^v transitions
-``cfg_lock_count``          in    8      --     in-phase transitions of a window that give
-                                                lock
+``cfg_lock_count``          in    8      --     in-phase transitions a window needs for
+                                                lock or a half-bit flip
 ``cfg_unlock_count``        in    8      --     in lock: fewer in-phase transitions than this
                                                 in a window lose lock
 ``cfg_dropout_bits``        in    8      --     bit times without a transition that lose
@@ -129,12 +137,24 @@ port                        dir   width  reset  meaning
 ==========================  ====  =====  =====  ==============================================
 
 ``out_strobe`` and ``out_clk`` run at the NCO's rate whether the loop is
-locked or not: the bits are meaningful while ``stat_lock`` is 1 (and the
-``stat_lock`` flag rises only after a full window of well-timed
-transitions, so the bits just before it are normally good too). The measured
+locked or not: the bits are meaningful while ``stat_lock`` is 1. The measured
 rate is f_clk x (inc + ``stat_freq_offset``) / 2^32; the fractional offset of
 the line from the programmed rate is ``stat_freq_offset`` / inc, positive for a
 faster line.
+
+``stat_lock`` rises only at the end of a window (`Lock detection`_) whose
+transitions show the loop in phase (the in-phase count), on the line's rate
+(its mean error within its code family's limit), past its pull-in (no window
+that ends within the first 32 transitions after an acquisition restart) and,
+for Bi-phase, on the right half (the half proven). A bit given under lock can
+also rest on decisions made before the lock: the level one cell earlier for
+NRZ-M, NRZ-S, Bi-phase-M and -S (``l(n-1)``, or ``a(n)`` for bit n, given at
+the end of cell n+1; `Decoding`_), the 15 levels before for RNRZ-L (the
+derandomizer's stages). At W = 32 and more those decisions fall within the
+window that gave lock for every code; at W = 16 too, except for RNRZ-L, whose
+15 can reach back before it. (With the rated jitter, W transitions span at
+least W - 1 gaps of 3/4 bit for the NRZ codes and 1/4 bit for Bi-phase, less a
+clock each.) Bits given before the lock are not promised.
 
 Configuration
 =============
@@ -153,15 +173,21 @@ field                  legal                                       out of range
 ``cfg_nco_inc``        2^13 to 2^29 (NRZ codes, RNRZ-L),           below: 2^13; above: the
                        2^13 to 2^28 (Bi-phase): 95.4 bps to        code's maximum
                        f_clk/8 or f_clk/16 at 50 MHz
-``cfg_kp_shift``       1 to 15 (recommended 2 to 5)                0 is read as 1
+``cfg_kp_shift``       1 to 15 (recommended 2 to 5); the lock      0 is read as 1
+                       detector's mean limit follows it, per
+                       code family (`Lock detection`_)
 ``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4)  effective shift capped at
                                                                    31
 ``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
-``cfg_lock_count``     0 to W (0: lock at the first window end,    above W: never locks
-                       for Bi-phase with the half proven)
+``cfg_lock_count``     0 to W (0: the in-phase count never         above W: never locks
+                       refuses; lock still needs the mean error    and never flips
+                       within the limit, a window past the
+                       pull-in span and, for Bi-phase, the half
+                       proven)
 ``cfg_unlock_count``   0 to W; 0: never lost by the in-phase       above W: lost at every
                        count (Bi-phase half a bit off, a lead of   window end
-                       at most -W/4, still loses lock)
+                       at most -W/4 and at most -(2 (W - in-phase
+                       count) + 2), still loses lock)
 ``cfg_dropout_bits``   1 to 255, 0 = 256; must exceed the longest  (none)
                        run without a transition to be carried (1:
                        every cell without one is a dropout)
@@ -222,6 +248,10 @@ ambiguity`_.
 * A *mid* event is the first edge of a cell at which ``phase`` holds bit 31 set.
   A cell has exactly one mid event and one wrap. A correction that takes
   ``phase`` back below 2^31 after its mid event makes no second one.
+* The *phase band* ``nc_phase_band`` is bits 30 and 29 of ``phase`` plus half
+  that clock's step, ``(phase(k) + (step(k) >> 1)) mod 2^31``: the quarter of
+  the half cell that the NCO is in at the middle of clock k, for the bit
+  decision (`Bit decision`_). The proportional correction is left out.
 * No correction moves ``phase`` back across 0, and for Bi-phase none back
   across 2^31: the proportional term is ``-Kp`` times the phase error that it
   corrects, and that error is the distance from the boundary it is measured
@@ -269,10 +299,26 @@ lock, the transitions of the filtered line sit on ``phase`` = 0 (and 2^31 for
 Bi-phase): the first sample of a cell is the one that shows the transition
 (the ``li_edge`` clock), to within the rounding to whole clocks.
 
-Each transition is also classed for the lock detector: *in phase* when ``e``
-lies in the middle half of the range (-1/4 <= e < 1/4 bit for the NRZ codes,
--1/8 <= e < 1/8 bit for Bi-phase), and, for Bi-phase, *boundary* (``phase``
-within 1/4 bit of 0) or *mid* (``phase`` from 1/4 to 3/4 bit).
+Each transition is also classed for the lock detector, and gives it an error
+sample: ``e`` truncated (toward minus infinity) to its top 8 bits, signed, so
+that the detector's half range is 128 units for both families.
+
+================  ==========================  ===================  =========================
+code              in phase                    half class           error sample
+================  ==========================  ===================  =========================
+NRZ codes,        -1/4 <= e < 1/4 bit (the    (none)               ``phase`` bits 31 to 24:
+RNRZ-L            middle half of the range)                        2^-8 bit units, -1/2 to
+                                                                   +1/2 bit
+Bi-phase codes    -1/8 <= e < 1/8 bit         *boundary*:          ``phase`` bits 30 to 23:
+                                              ``phase`` within     2^-9 bit units, -1/4 to
+                                              1/4 bit of 0;        +1/4 bit (folded)
+                                              else *mid*
+================  ==========================  ===================  =========================
+
+The classes and the sample are read in the ``li_edge`` clock, with the
+configuration in force in that clock, and reach ``bs_lock`` together one
+clock later (``lf_tr_inphase``, ``lf_tr_mid``, ``lf_tr_err``). Truncation puts
+each sample up to one unit below ``e``.
 
 Loop filter
 ===========
@@ -364,17 +410,22 @@ line.
 Bit decision
 ============
 
-``bs_integrate`` adds +1 for each clock whose ``li_level`` is high and -1 for
-each low one into a 21-bit signed sum (it holds a cell at the slowest clamped
-rate, 2^32 / (2^13 x 63/64) < 2^20 samples, and saturates beyond), and dumps
-it when the cell ends: its last sample is that of the clock before the wrap
-edge ``W``, and the decisions are registered at ``W+1``:
+``bs_integrate`` adds +1 for each counted clock whose ``li_level`` is high and
+-1 for each counted low one into a 21-bit signed sum (it holds a cell at the
+slowest clamped rate, 2^32 / (2^13 x 63/64) < 2^20 samples, and saturates
+beyond), and dumps it when the cell ends: its last sample is that of the clock
+before the wrap edge ``W``, and the decisions are registered at ``W+1``:
 
-* NRZ codes and RNRZ-L: one sum ``s`` per cell; the cell's level is 1 when ``s
-  > 0`` (a tie is 0).
-* Bi-phase codes: the sum restarts at the mid event too, giving ``s1(n)``
-  (first half of cell n) and ``s2(n)`` (second half). Each decision straddles
-  a transition that is always there, so it weighs a whole cell of samples:
+* NRZ codes and RNRZ-L: every sample counts; one sum ``s`` per cell; the
+  cell's level is 1 when ``s > 0`` (a tie is 0).
+* Bi-phase codes: a sample counts only when the two bits of ``nc_phase_band``
+  differ (`NCO and bit timing`_), that is with the NCO phase at the middle of
+  the sample's clock 1/8 to 3/8 or 5/8 to 7/8 of the cell: the middle half of
+  each half cell. Every other sample adds 0, the event clock's included (it
+  starts the new half's sum). The sum restarts at the mid event too, giving
+  ``s1(n)`` (first half of cell n) and ``s2(n)`` (second half). Each decision
+  straddles a transition that is always there and weighs the counted samples
+  of two half cells:
 
   - Bi-phase-L, across the mid-cell: ``v(n) = s1(n) > s2(n)`` (1: high then
     low).
@@ -384,13 +435,50 @@ edge ``W``, and the decisions are registered at ``W+1``:
 
   Ties decide 0.
 
-At the rated rates an NRZ cell has at least 8 samples and 1/8 bit of jitter on
-each of its edges plus a sample of rounding moves at most 2 of them into the
-wrong cell. A Bi-phase half cell has at least 8 samples, and with both of its
-edges jittered by 1/8 bit (2 samples at 16 clocks per bit) a level taken over
-the half alone could see 4 of 8 wrong; the straddling decisions above see at
-most 6 of 16 wrong (2 at the straddled transition, 2 at each outer mid-cell or
-boundary), so they keep a margin.
+Why the middle of the clock: the phase detector reads each transition in the
+first clock that shows it (`Phase detector`_), so in lock the NCO's boundary
+lags the line's undisplaced transitions by about half a clock. The band taken
+at the middle of each clock sits on the line's cells: with the boundary half a
+clock late, the counted windows begin and end 1/8 bit from the transitions'
+undisplaced places, and an edge within the rated +-1/8 bit reaches a counted
+sample only through the NCO's offset from there.
+
+The margins below take the sample of clock k as the filtered line's level at
+k (on the line's own time plus the fixed delay of `Line input`_; a sample
+shows a transition from the first clock at or after it), the NCO as running
+at the line's rate with its boundary ``o`` clocks after the undisplaced
+transitions, -1/2 <= ``o`` <= 3/2 (for Bi-phase also with each of a
+decision's two windows at its own such offset), and every edge anywhere
+within +-1/8 bit of its place. They hold for every phase of the line against
+the clock, every such offset and every placement of the edges. A decision's
+*sample margin* is its right-level samples less its wrong ones: for Bi-phase
+``s1 - s2`` of its two windows taken in the right direction, for the NRZ
+codes ``s`` so taken.
+
+==================  ============  ===================================  ===========
+decision            clocks a bit  counted samples                      least
+                                                                       margin
+==================  ============  ===================================  ===========
+Bi-phase, two       15.84 (+1 %)  3 or 4 per window, at most 1 wrong   3
+windows of a        16            4 per window, at most 1 wrong        4
+quarter bit each    16.16 (-1 %)  4 or 5 per window, at most 1 wrong   4
+NRZ codes and       7.92 (+1 %)   7 or 8 per cell, at most 3 wrong     2
+RNRZ-L, the cell    8             8, at most 3 wrong                   2
+\                   8.08 (-1 %)   8 or 9, at most 3 wrong              2
+==================  ============  ===================================  ===========
+
+So at the fastest rates, the line within +-1 %, every decision is right, with
+a sample margin of at least 2, while the NCO's boundary stays within one clock
+either way of where the loop centres it. A straddling Bi-phase decision keeps
+a margin of at least 3: one more wrong sample anywhere, which moves the margin
+by 2, still leaves it right. An NRZ cell of 7 samples has at most 2 wrong,
+one of 8 or 9 at most 3. At 16 clocks a bit the range is exact: a boundary
+just outside it can tie a Bi-phase decision. The margins promise nothing
+beyond the range, and the loop's phase wander under jitter leaves it at times:
+a model of the loop at the defaults (Bi-phase-L, -M and -S at 15.84, 16 and
+16.16 clocks a bit, random data, +-1/8 bit of uniform jitter, started in lock)
+had its boundary outside the range at about 0.4 % of its wraps and made 0
+wrong decisions in 2.7 x 10^9; computed, not measured by a test.
 
 Bi-phase half-bit ambiguity
 ---------------------------
@@ -398,27 +486,37 @@ Bi-phase half-bit ambiguity
 The folded detector locks with its boundary on the true boundary or on the
 mid-cell. The half that always carries a transition tells them apart: mid-cell
 for Bi-phase-L, the boundary for Bi-phase-M and -S. Over each lock window
-``bs_lock`` counts the boundary and the mid transitions. The *lead* of a
-window is the count of the class that should always carry one less the count
-of the other; the *half-bit margin* is W/4 (4, 8, 16, 32 for W = 16 to 128).
+``bs_lock`` counts the boundary and the mid transitions, every transition of
+the window in one class or the other. The *lead* of a window is the count of
+the class that should always carry one less the count of the other; ``o`` is
+the window's out-of-phase count, W less its in-phase count; the *half-bit
+margin* is W/4 (4, 8, 16, 32 for W = 16 to 128).
 
-* *Half proven*: a lead of at least W/4. A window gives lock only with the
-  half proven (and the in-phase count).
-* *Half a bit off*: a lead of at most -W/4. In ACQUIRE, in a window with the
-  in-phase count for lock (a settled loop: while the loop pulls in,
-  transitions near the quarter-bit border are classed either way), ``flip``
-  adds 2^31 to ``phase`` once (a forward jump by the flip rule of `NCO and bit
-  timing`_; the cell it cuts gives one garbage bit) and that window cannot give
-  lock; in LOCKED it is a loss of lock.
+* *Half proven*: a lead of at least W/4 and at least 2 ``o`` + 2. Lock needs
+  the half proven (`Lock detection`_).
+* *Half a bit off*: a lead of at most -W/4 and at most -(2 ``o`` + 2). In
+  ACQUIRE, in a window with the in-phase count for lock, ``flip`` adds 2^31 to
+  ``phase`` once (a forward jump by the flip rule of `NCO and bit timing`_;
+  the cell it cuts gives one garbage bit); the mean error and the pull-in span
+  play no part in it. In LOCKED it is a loss of lock.
 * In between, the half is unproven: no flip, no lock, and in lock no loss.
 
+Why the in-phase count for a flip: while the loop pulls in, transitions near
+the quarter-bit border are classed either way. Why the bound: only an
+out-of-phase transition can be classed against its own half; each moves the
+lead by 2 and a stray transition by 1, so on data that gives both halves
+alike, its strays out of phase, the lead stays within +-(2 ``o`` + 1). A lead
+beyond that comes from the data.
+
 Random data puts about 2W/3 of a window's transitions in the class that
-always carries one, a lead of about W/3. Data that gives both classes equally
-(Bi-phase-L all ones or all zeros, Bi-phase-M all ones, Bi-phase-S all zeros:
-patterns that are ambiguous by nature) gives a lead of 0, and a stray
-transition, or one classed at the quarter-bit border while the loop pulls in,
-moves the lead by at most 2: it takes W/8 of them in one window to reach the
-margin. Such data neither flips nor gives lock; once locked, it keeps lock.
+always carries one, a lead of about W/3; at W = 32 the bound asks for more
+than the margin only with 4 or more transitions out of phase. Data that gives
+both classes alike (Bi-phase-L all ones or all zeros, Bi-phase-M all ones,
+Bi-phase-S all zeros: patterns that are ambiguous by nature) gives a lead of
+at most 1 but for misclassed and stray transitions; the bound holds off any
+number of them out of phase, and strays in phase would take W/4 - 1 in one
+window to reach the margin. Such data neither flips nor gives lock; once
+locked, it keeps lock.
 
 Decoding
 ========
@@ -460,29 +558,64 @@ Lock detection
 
             reset, restart, dropout (configuration sampled)
                  |     +-----+
-                 v     v     | window end: in-phase < lock count,
-          +-------------+    | or half unproven, or half-bit flip (Bi-phase)
-          |  ACQUIRE    |----+
+                 v     v     | window end: no lock; Bi-phase half a bit
+          +-------------+    | off with the in-phase count for lock:
+          |  ACQUIRE    |----+ half-bit flip
           | stat_lock 0 |<----------------------------------+
           +------+------+                                   |
-                 | window end: in-phase >= lock count       | window end: in-phase <
-                 | (and, for Bi-phase, the half proven)     | unlock count, or half a
-                 v                                          | bit off; or dropout:
-          +-------------+                                   | stat_lock_losses + 1,
-          |   LOCKED    |-----------------------------------+ configuration sampled
+                 | window end: in-phase >= lock count,      | window end: in-phase <
+                 | -L < error sum < L, past the pull-in     | unlock count, or half a
+                 | span and, for Bi-phase, the half         | bit off; or dropout:
+                 | proven                                   | stat_lock_losses + 1,
+                 v                                          | configuration sampled
+          +-------------+                                   |
+          |   LOCKED    |-----------------------------------+
           | stat_lock 1 |
           +-------------+     restart: ACQUIRE at once (no loss counted)
 
 * A *window* is W transitions (``li_edge`` clocks), counted from each
-  acquisition restart and from the previous window's end. Its *in-phase
-  count* is the number of them in phase (`Phase detector`_). The window ends
-  at its W-th transition and is judged in the clock after: with ``E`` the
-  capture edge of the W-th transition (`Line input`_), ``stat_lock`` and
-  ``stat_lock_losses`` change at ``E+6`` and a half-bit flip is requested at
-  ``E+6`` and applied by the flip rule from ``E+7``; a transition whose
-  ``E+5`` is a sampling edge is not counted in the new window, and one whose
-  ``E+4`` is a sampling edge is counted in it, classed with the configuration
-  before that edge.
+  acquisition restart and from the previous window's end. Over it
+  ``bs_lock`` keeps the *in-phase count*, the boundary and mid counts
+  (`Bi-phase half-bit ambiguity`_) and the *error sum*, the sum of the error
+  samples (`Phase detector`_), 16 bits signed; all are cleared and captured
+  together.
+* *Mean limit*, per code family: L = 16 W 2^s for the NRZ codes and RNRZ-L
+  and L = 8 W 2^s for Bi-phase, with s = 0 for kp <= 3, 1 for kp 4, 2 for
+  kp 5 and 3 for kp >= 6 (kp the sampled ``cfg_kp_shift``, 0 read as 1). A
+  window's mean is *within the limit* when -L < error sum < L. From kp 3 to
+  kp 6 that puts its mean proportional step, Kp times its mean error, within
+  1/64 of the detector's half range for the NRZ codes and RNRZ-L and 1/128
+  for Bi-phase: at kp 3 a mean error within 1/16 bit and 1/64 bit. Below kp 3
+  the kp-3 limit stands. From kp 6 the NRZ limit, 128 W, takes in every sum
+  but the least and refuses only a window whose every sample is -128; the
+  Bi-phase one, 64 W (a mean error of 1/8 bit), still binds.
+
+  ==================  =======  ====  ====  =======
+  L                   kp <= 3  kp 4  kp 5  kp >= 6
+  ==================  =======  ====  ====  =======
+  NRZ codes, RNRZ-L   16 W     32 W  64 W  128 W
+  Bi-phase            8 W      16 W  32 W  64 W
+  ==================  =======  ====  ====  =======
+
+* *Pull-in span*: the first 32 transitions after an acquisition restart,
+  counted exactly as the window counts them. A window whose W-th transition
+  is among them (at most 32 transitions counted since the restart when it is
+  judged) is a *pull-in window*: at W = 16 the first two windows, at W = 32
+  the first, from W = 64 none. 32 transitions are twice the loop's settling
+  time constant at kp 3: 1/(zeta wn) = 2/(D Kp) bit times (`Loop filter`_), or
+  2/Kp transitions for either code family.
+* *Lock*: in ACQUIRE a window gives lock when its in-phase count is at least
+  ``cfg_lock_count``, its mean is within the limit, it is no pull-in window
+  and, for Bi-phase, the half is proven. A flip needs only the in-phase count
+  and the half a bit off (`Bi-phase half-bit ambiguity`_): a pull-in window
+  may flip. In LOCKED the error sum and the pull-in span play no part.
+* A window ends at its W-th transition and is judged in the clock after:
+  with ``E`` the capture edge of the W-th transition (`Line input`_),
+  ``stat_lock`` and ``stat_lock_losses`` change at ``E+6`` and a half-bit flip
+  is requested at ``E+6`` and applied by the flip rule from ``E+7``; a
+  transition whose ``E+5`` is a sampling edge is not counted in the new
+  window, and one whose ``E+4`` is a sampling edge is counted in it, classed
+  with the configuration before that edge.
 * *Dropout*: D = ``cfg_dropout_bits`` counted events (0: 256) with no
   transition between them. The counted event is the one that lies half a bit
   from the code's transitions in lock: the mid event for the NRZ codes and
@@ -509,13 +642,78 @@ Lock detection
   is sampled, so a setting made while the line is idle takes effect), no loss
   counted, and a window judged at ``V+1`` gives no lock.
 * An *acquisition restart* (``restart`` high, reset release, a loss, a dropout
-  in ACQUIRE) clears the frequency term, the window counts and the dropout
-  timer, restarts the derandomizer and samples the configuration. ``phase``
-  runs on: the loop keeps its timing. ``restart`` acts at its own edge; a loss
-  or a dropout restarts acquisition at the edge after the one that finds it
-  (a loss drops ``stat_lock`` and is counted at its own edge).
+  in ACQUIRE) clears the frequency term, the window counts, the error sum, the
+  pull-in span's count and the dropout timer, restarts the derandomizer and
+  samples the configuration. ``phase`` runs on: the loop keeps its timing.
+  ``restart`` acts at its own edge; a loss or a dropout restarts acquisition
+  at the edge after the one that finds it (a loss drops ``stat_lock`` and is
+  counted at its own edge).
 * ``stat_lock_losses`` counts losses of lock (LOCKED to ACQUIRE other than by
   ``restart``), saturating at 65,535; only reset clears it.
+
+Why the mean limit and the pull-in span: a loop whose frequency term lags
+the line by a rate error d - F (`Loop filter`_) holds a standing phase error
+(d - F) / (D Kp) bit, or is still in its pull-in transient. With the line 1 %
+off and F still 0 that error is 0.16 bit for random NRZ data and 0.053 bit for
+random Bi-phase: most transitions are still in phase, and a lucky window has
+the in-phase count and, for Bi-phase, the half proven. Declared locked, such
+a loop goes on pulling: for Bi-phase, transitions beyond the fold's 1/4 bit
+are read against the other half, and the loop can slip half a bit or decide
+bits wrong under ``stat_lock``. The mean limit refuses such a window until
+d - F is within D/128 of the rate for the NRZ codes and D/512 for Bi-phase
+(0.39 % and 0.29 % with random data, D = 1/2 and 3/2). The limit grows with
+1/Kp as the standing error does, so that residual is the same from kp 3 to
+kp 6; below kp 3 the kp-3 limit admits 2^(3-kp) times more. The pull-in span
+keeps the windows in which the frequency term has had less than two time
+constants from giving lock at all.
+
+Why Bi-phase has half the NRZ limit: its fold lies 1/4 bit from the loop's
+centre, where the NRZ codes' detector wraps only at 1/2 bit. The rated jitter
+(1/8 bit) and a clock of rounding at 16 clocks a bit (1/16 bit) leave 1/16 bit
+for the standing error of an admitted frequency residual and the pull that
+follows it, where the NRZ codes have 1/4 bit (1/2 less 1/8 of jitter and a
+clock of 1/8 bit at 8 clocks a bit). At kp 3 the limits admit a standing error
+of 1/16 bit (NRZ) and 1/64 bit (Bi-phase). That bound doubles with each step
+of kp from 3 to 6: at kp 5 it is each family's whole margin (1/4 and 1/16
+bit), leaving none for the pull, and from kp 6, above the recommended gains,
+twice the margin.
+
+=================  ==========  =============  ==================  ===================
+code family        L at kp 3   mean error     residual admitted   left for standing
+                               within, kp 3   (random data)       error and pull
+=================  ==========  =============  ==================  ===================
+NRZ codes,         16 W        1/16 bit       D/128 = 0.39 %      1/4 bit
+RNRZ-L
+Bi-phase           8 W         1/64 bit       D/512 = 0.29 %      1/16 bit
+=================  ==========  =============  ==================  ===================
+
+What the limit costs a settled loop: jitter and the rounding to whole clocks
+scatter a window's mean error, at W = 32 by a standard deviation of 0.014 bit
+(NRZ codes at 8 clocks a bit) or 0.013 bit (Bi-phase at 16) if the errors
+were independent, against limits of 1/16 and 1/64 (0.016) bit at kp 3; with
+independent errors the Bi-phase limit would refuse 41 % of settled windows at
+W = 16 and 24 % at W = 32. The loop's own corrections make the errors
+negatively correlated. A model of the loop at the defaults (kp 3, ki 8, lock
+count 13 at W = 16 and 26 at W = 32; NRZ-L at 7.92 and 8.08, Bi-phase-L at
+15.84 and 16.16 clocks a bit; random data, +-1/8 bit of uniform jitter,
+1.25 x 10^6 windows at W = 16 and 6.25 x 10^5 at W = 32 per run and rate)
+refused these shares of its windows (each rate, and for Bi-phase a second
+seed, within 0.3 points of them):
+
+=====  ============================  ==================  ===========================
+W      NRZ-L, by the mean limit      Bi-phase-L, by the  Bi-phase-L, by the mean
+                                     mean limit          limit or the in-phase count
+=====  ============================  ==================  ===========================
+16     0.025 %                       27 %                30 %
+32     none of 1.25 x 10^6 (both     3.5 %               5.3 %
+       rates)
+=====  ============================  ==================  ===========================
+
+These are computed, not measured by a test; the model does not judge the
+Bi-phase half. About 95 % of a settled Bi-phase loop's windows at W = 32, and
+70 % at W = 16, pass both the mean limit and the in-phase count. The scatter
+does not depend on kp: from kp 4 the wider limit costs less, and below kp 3 a
+tighter one would refuse settled windows for the scatter alone.
 
 Why these defaults: with random data and the loop settled, every transition
 is in phase (NRZ at 8 clocks per bit: 1/8 bit of jitter plus 1/16 of rounding
@@ -523,8 +721,19 @@ stays under 1/4; Bi-phase at 16: about 90 % under 1/8 bit), while a loop that
 is not locked sees about half of them in phase: 26 of 32 happens by chance in
 a window with probability about 3 x 10^-4, and a locked NRZ loop never falls
 below 16. A window of 32 transitions is about 64 bits of NRZ data or 21 of
-Bi-phase, so lock is declared at the end of the second window after the loop
-settles, about 100 to 150 bit times after random data starts, within 256.
+Bi-phase. Lock comes at the end of the first window past the pull-in span
+that meets the lock rule; while the frequency term pulls in, the mean limit
+holds it back. The target is lock within 256 bit times of the first bit of
+random data (`Test plan`_).
+
+Measured by ``make perf BLOCK=bit_sync`` (``bs_acquire``, 100 acquisitions
+per code and rate from random phases, the line at random offsets within
++-1 %, no jitter): the NRZ codes and RNRZ-L a mean of 125.5 to 128.9 and a
+worst of 144.2 to 166.9 bit times, Bi-phase a mean of 53.4 to 56.7 and a worst
+of 84.5 to 124.2, at the fastest rate and at 50 clocks per bit. With 1/8 bit
+of jitter and a start that drives the frequency term away from the line's
+offset, ``bs_settled_lock`` measures a worst of 239.6 over 31,000
+acquisitions.
 
 Outputs and timing
 ==================
@@ -593,7 +802,13 @@ bit period, rate offset and steps, uniform random edge jitter, one-clock
 glitches, runs without transitions and dropouts; the expected bits are the
 generator's own data. The scoreboard aligns the output stream with the
 generated bits once, at the first ``stat_lock``, and then checks every bit:
-an error, a missing or an extra bit (a slip) fails.
+an error, a missing or an extra bit (a slip) fails. Some tests also run the
+bench's timed monitor, which matches each strobe in lock by its time to the
+generated bit due then (a strobe with none due within 1/4 bit counts as a
+wrong bit: half the distance to a Bi-phase decode half a bit off; within 1/2
+bit for RNRZ-L in ``bs_settled_lock``, which has no half-bit decode and whose
+strobes in lock lie up to about 1/4 bit from their due time at 8 clocks a
+bit).
 
 Targets, each measured by ``make test`` (the perf runs also by ``make perf``),
 each failing its test when missed:
@@ -606,8 +821,9 @@ NRZ-L, NRZ-M, NRZ-S, RNRZ-L from 1 kbps to f_clk/8          ``bs_rates``
 capture and tracking with the line at -1 % and +1 % of the  ``bs_offset``
 programmed rate, every code
 lock within 256 bit times of the first bit of random data   ``bs_acquire`` (perf)
-no bit error and no slip with random edge jitter up to      ``bs_jitter``
-+-1/8 bit
+no bit error and no slip with random edge jitter up to      ``bs_jitter``,
++-1/8 bit                                                   ``bs_biphase_margin``,
+                                                            ``bs_settled_lock``
 no bit error and no slip with isolated one-clock glitches   ``bs_glitch``
 (NRZ codes at 16 or more clocks per bit)
 once locked, 64 bits without a transition at +-1 % offset:  ``bs_long_run``
@@ -726,6 +942,31 @@ test                    what it does
                         restarts: no assertion fires, lock at the new setting within 256 bit
                         times, every bit after it (Icarus: the same stimulus, without the
                         checkers)
+``bs_biphase_margin``   Bi-phase-L, -M and -S at inc 2^28 (16 clocks per bit), defaults, the line
+                        at +1 % and at -1 %, no jitter: after lock and 256 bits, every 6 to 12
+                        bits one placed pattern whose three transitions around one decision are
+                        each moved 1/8 bit (less 1 ps, the bench's time unit) the wrong way:
+                        Bi-phase-L three equal bits (ones and zeros in turn), the boundary before
+                        the middle one late, its mid-cell transition and the boundary after it
+                        early; Bi-phase-M two ones and -S two zeros, the first cell's mid-cell
+                        transition late, the boundary between them and the second cell's mid-cell
+                        transition early; then a mirror set, each displacement the other way;
+                        1,500 placements per code, offset and set (Icarus 250): every strobe in
+                        lock, from the lock rise, matched by its time to the bit due then, and
+                        every bit checked by the scoreboard; no wrong bit, no loss of lock
+``bs_settled_lock``     Bi-phase-M and -S at 16 clocks per bit and RNRZ-L at 8, the defaults, the
+                        line exactly 1 % fast and 1 % slow, random data, +-1/8 bit of uniform
+                        jitter: acquisitions from a one-clock ``restart``, the line's first cell
+                        1/8 to 1 bit time after it (Bi-phase: its boundary read 1/16 to 1/4 bit
+                        from the NCO's boundary, on the side that drives the frequency term away
+                        from the line's offset; RNRZ-L: a random phase); in every second
+                        acquisition every edge from the lock on 1/8 bit early (fast line) or late
+                        (slow line), without further jitter; 10,000, 10,000 and 4,000
+                        acquisitions at +1 %, 3,000, 3,000 and 1,000 at -1 % (Icarus 500, 500,
+                        200, 150, 150 and 50): lock within 256 bit times of the first cell, and
+                        every strobe while ``stat_lock`` is 1, from the first on, matched by its
+                        time to the bit due then (a window of 1/4 bit for Bi-phase, 1/2 bit for
+                        RNRZ-L): no wrong bit, none repeated or skipped
 ``bs_xinit``            Verilator, random initial state: lock and every bit after it
 ``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
 ======================  ==========================================================================
@@ -734,13 +975,22 @@ The bound checkers (Verilator builds) assert: ``bs_loop_checker``: the
 filtered level and its transitions, the sampled configuration with its clamps,
 the phase equation with its flip rule (a flip only at the second edge after
 an event, its event two edges after the one before it, none at or after a
-restart until requested again), one mid event and one wrap per cell, the detector's
-classes, the proportional step, the frequency term's update and clamp, lock
-only after a full window; ``bs_port_checker``: the strobe two edges after each
-wrap and one per ``out_clk`` rise, ``out_bit`` and ``out_data`` loaded only
-with it, ``out_clk`` low from each strobe to two edges after the mid event,
-the strobe interval (below), the lock state against the checker's own windows
-and dropout count, ``stat_lock_losses`` once per loss and saturating.
+restart until requested again), the NCO's step register, one mid event and
+one wrap per cell, the detector's classes and error samples, the proportional
+step, the frequency term's update and clamp, the decision band (bits 30..29 of
+(phase[30:0] + step[31:1]) mod 2^31, computed by the checker and compared with
+``nc_phase_band``) and the samples the integrator's sum takes by it, lock only
+after a full window and more than 32 transitions after the restart;
+``bs_port_checker``: the strobe two edges after each wrap and one per
+``out_clk`` rise, ``out_bit`` and ``out_data`` loaded only with it, ``out_clk``
+low from each strobe to two edges after the mid event, the strobe interval
+(below), the sampling edges, the lock state and the flip against the
+checker's own windows (in-phase, boundary and mid counts, the lead against W/4
+and 2 o + 2, the error sum against the code family's mean limit, the
+transitions counted since the restart) and dropout count; every lock from a
+judged window past the pull-in span, inside the mean limit and, for Bi-phase,
+with the half proven; every flip from a window half a bit off;
+``stat_lock_losses`` once per loss and saturating.
 
 The strobe interval is a cell's length L in clocks, checked for every cell
 whose steps all come from one sampled increment, that is every cell that
@@ -800,20 +1050,54 @@ cover point                         what it shows
 ``cp_freq_clamp_negative``          frequency term at -inc/64
 ``cp_biphase_flip_then_lock``       half-bit flip, then lock on the right half
 ``cp_biphase_half_unproven``        while acquiring, a Bi-phase window with a lead
-                                    strictly between -W/4 and W/4 and the in-phase count
-                                    for lock: no lock, no flip
+                                    strictly between -W/4 and W/4, the in-phase count
+                                    for lock, its error sum within the mean limit and
+                                    past the pull-in span: no lock, no flip
+``cp_biphase_proven_at_margin``     while acquiring, a lead of exactly W/4 (2o + 2 no
+                                    more), the in-phase count, the error sum within
+                                    the mean limit, past the pull-in span: lock
+``cp_biphase_proven_at_bound``      the same with a lead of exactly 2o + 2, above W/4:
+                                    lock
+``cp_biphase_proof_below_bound``    while acquiring, a lead of W/4 or more but below
+                                    2o + 2, all else for lock: the half unproven, no
+                                    lock
+``cp_biphase_off_at_margin``        while acquiring, a lead of exactly -W/4 (2o + 2 no
+                                    more than W/4) with the in-phase count for lock: a
+                                    flip
+``cp_biphase_off_below_bound``      while acquiring, a lead of -W/4 or less but above
+                                    -(2o + 2), with the in-phase count for lock: not
+                                    half a bit off, no flip
 ``cp_biphase_unproven_keeps_lock``  in lock, a window with the half unproven and the
                                     unlock count met: no loss
-``cp_biphase_proven_at_margin``     while acquiring, a lead of exactly W/4 with the in-phase
-                                    count: lock
-``cp_biphase_off_at_margin``        while acquiring, a lead of exactly -W/4 with the in-phase
-                                    count for lock: a flip
 ``cp_biphase_off_unsettled``        while acquiring, a lead of at most -W/4 without the
                                     in-phase count for lock: no flip
+``cp_lock_refused_mean``            while acquiring, past the pull-in span, a window
+                                    with the in-phase count (Bi-phase: the half
+                                    proven) and its error sum outside the mean limit:
+                                    no lock
+``cp_flip_mean_outside``            while acquiring, a Bi-phase window half a bit off
+                                    with the in-phase count and its error sum outside
+                                    the mean limit: a flip (the flip reads no sum)
+``cp_lock_refused_pull_in``         a pull-in window with the in-phase count, the error
+                                    sum within the mean limit and for Bi-phase the
+                                    half proven: no lock
+``cp_flip_in_pull_in``              a pull-in window of a Bi-phase acquisition half a
+                                    bit off with the in-phase count for lock: a flip
+``cp_lock_mean_near_limit``         lock from a window whose error sum is 3/4 of the
+                                    mean limit or more in magnitude
+``cp_lock_mean_kp_scaled``          lock at kp 4 or more from a window whose error sum
+                                    lies beyond the limit at kp 3 (16 W for the NRZ
+                                    codes, 8 W for Bi-phase)
 ``cp_flip_after_wrap``              a flip applied two edges after a wrap: it makes the
                                     mid event
 ``cp_flip_after_mid``               a flip applied two edges after a mid event: it makes
                                     a wrap
+``cp_biphase_band_excluded``        in lock, a Bi-phase decision whose half cells hold
+                                    a sample outside the counted band at the level
+                                    opposite to the one decided for that half
+``cp_biphase_band_decides``         in lock, a Bi-phase decision whose counted sums
+                                    have opposite signs while sums over every sample
+                                    of the same half cells tie or decide the other way
 ``cp_flip_dropped_by_restart``      a flip requested and not yet applied when an
                                     acquisition restart comes: none applied at the
                                     restart's edge
@@ -827,10 +1111,12 @@ cover point                         what it shows
                                     at the next sampling edge
 ``cp_inc_clamps``                   increment below 2^13, above 2^29 (NRZ) and above
                                     2^28 (Bi-phase) at a sampling edge
-``cp_count_edges``                  lock count 0 gives lock; unlock count above W loses
-                                    it; lock count above W refuses a window all in
-                                    phase; unlock count 0 keeps lock through a window
-                                    below the lock count
+``cp_count_edges``                  lock count 0 gives lock (the error sum within the
+                                    mean limit, past the pull-in span); unlock count
+                                    above W loses it; lock count above W refuses a
+                                    window all in phase with its error sum within the
+                                    limit, past the pull-in span; unlock count 0 keeps
+                                    lock through a window below the lock count
 ==================================  ====================================================
 
 Formal
@@ -870,27 +1156,47 @@ widths are the design's own.
      - ``bs_lock``
      - sampling edges (restart, first edge after reset, edge after a loss or a dropout while
        acquiring); lock state against the harness's windows (W transitions, judged the clock
-       after), lock and unlock counts at their edges, the Bi-phase lead (half proven at W/4,
-       half a bit off at -W/4, unproven between); the dropout in counted events (wraps for
-       Bi-phase-L, mid events for every other code; a transition in the event's clock wins; it
-       overrides a lock judged at the same edge); one flip per acquiring window half a bit off
-       with the in-phase count for lock; restart drops lock at once and counts no loss;
-       ``stat_lock_losses`` +1 per loss, saturating, never down
+       after), lock and unlock counts at their edges; the error sum (16 bits, cleared and
+       captured with the counts) within -L .. L, L = 16 W 2^s (NRZ codes, RNRZ-L) or 8 W 2^s
+       (Bi-phase) from kp, for lock only (the limit typed into the harness, not taken from the
+       design's constants); the
+       Bi-phase lead with the out-of-phase bound (half proven at lead >= W/4 and >= 2 (W -
+       in-phase count) + 2, half a bit off at lead <= -W/4 and <= -(2 (W - in-phase count) +
+       2), unproven otherwise) in lock, flip and loss; the pull-in span (no lock from a window
+       whose W-th transition is among the first 32 after the restart; a flip may come from
+       one); the dropout in counted events (wraps for Bi-phase-L, mid events for every other
+       code; a transition in the event's clock wins; it overrides a lock judged at the same
+       edge); one flip per acquiring window half a bit off with the in-phase count for lock;
+       restart drops lock at once and counts no loss; ``stat_lock_losses`` +1 per loss,
+       saturating, never down
      - lock, lock in Bi-phase, lock at the lock count, flip, loss by window, loss by dropout,
        dropout while acquiring, a dropout at the edge of a window that would lock, restart in
-       lock, half unproven (no lock, no flip), lock at a lead of exactly W/4, dropout at the
-       D-th event, a transition winning over the D-th event, a window half a bit off without
-       the in-phase count (no flip), a Bi-phase-L dropout counted in wraps
+       lock, half unproven (no lock, no flip), lock at a lead of exactly W/4, a lead beyond
+       W/4 but short of the out-of-phase bound (no lock; the opposite lead: no flip, and in
+       lock no loss), lock and flip at exactly the bound, a window refused as a pull-in
+       window (W = 16: second window; W = 32: first), lock at the first window after the
+       span (W = 16: third; W = 32: second) and at W = 64 from the first, a flip from a
+       pull-in window, the mean limit at both ends in each family (no lock at L, NRZ at kp 5,
+       and at -L, Bi-phase at kp 3; lock at L - 1, kp 3, and at -L + 1, kp 4, in each family),
+       at kp 6 the NRZ limit refusing only a window of samples all -128 and the Bi-phase one a
+       window summing to -64 W, dropout at the D-th event, a transition winning over the D-th
+       event, a window half a bit off without the in-phase count (no flip), a Bi-phase-L
+       dropout counted in wraps
      - configuration held between sampling edges, code not 7, dropout 1 to 256; transitions,
-       wraps and mid events free; prove by k-induction on lemmas that tie the harness's counts
-       to the detector's registers
+       error samples, wraps and mid events free; prove by k-induction on lemmas that tie the
+       harness's counts, sums and transitions since the restart to the detector's registers;
+       the cover points that need lock or a window past the span (task ``cover_lock``) are
+       reached with reset released, ``restart`` low and a transition in every clock but a
+       judgement's until the first lock
    * - ``bs_formal_filter``
      - ``bs_config``, ``bs_loop_filter``
-     - error and in-phase and mid classes of each transition; ``p = -(e >>> kp)`` two clocks
-       after the transition, zero otherwise; ``f`` cleared at a sampling edge, updated to
-       clamp(f - (e >>> (ki + L)), inc/64) at the step's edge, held otherwise; ``|f| <= inc/64``
-       always
-     - f at both clamps, a Bi-phase step, an in-phase mid transition
+     - error and in-phase and mid classes of each transition, and its 8-bit error sample
+       (``e >>> 24`` for the NRZ codes, ``e >>> 23`` for Bi-phase, with the ``li_edge``
+       clock's code); ``p = -(e >>> kp)`` two clocks after the transition, zero otherwise;
+       ``f`` cleared at a sampling edge, updated to clamp(f - (e >>> (ki + L)), inc/64) at
+       the step's edge, held otherwise; ``|f| <= inc/64`` always
+     - f at both clamps, a Bi-phase step, an in-phase mid transition, an error sample of each
+       sign in each code family, a transition read at a sampling edge that changes the family
      - transitions and phase free; the first edge after reset is a sampling edge; the
        frequency group by k-induction
    * - ``bs_formal_nco``
@@ -900,17 +1206,24 @@ widths are the design's own.
        step alone would make; from the first half the mid event, from the second a wrap, two
        edges after the event before it; an acquisition restart drops a flip not yet applied:
        none at a sampling edge, none after it until requested again); wrap and mid events;
-       never both on one edge; one mid event per cell
+       never both on one edge; one mid event per cell; ``nc_phase_band`` = bits 30..29 of
+       phase + step/2, the phase at the middle of the clock
      - wrap after mid, flip two edges after a wrap (making the mid event), flip two edges
        after a mid event (making a wrap), flip held at an edge that would wrap and at one that
        would first reach 2^31, a request held across a half cell, step back below 2^31 after
-       the mid event, a pending flip dropped by a restart at its V+2
+       the mid event, a pending flip dropped by a restart at its V+2; the band counted and not
+       counted, and the half step moving it into and out of the counted quarters
      - inc 2^13 .. 2^29, ``|f| <= inc/64``, ``|p| <= 2^30``; flip requests and ``lk_restart``
        free, a request while another waits taken as the same flip; prove by k-induction
    * - ``bs_formal_outputs``
      - ``bs_integrate``, ``bs_decoder``, ``wp_derandomizer``
      - ``out_strobe`` two edges after each wrap; ``out_bit`` only with it; ``out_data`` =
        ``out_bit``; ``out_clk`` low at each strobe, high two edges after the mid event, rising
-       only then, falling only at a strobe; one strobe per rise; outputs 0 in reset
-     - rise after one strobe, bit 1, Bi-phase bit 0, restart while ``out_clk`` is high
-     - cell events as ``bs_formal_nco`` proves them; code not 7 and held between restarts
+       only then, falling only at a strobe; one strobe per rise; Bi-phase: a clock whose
+       ``nc_phase_band`` bits are equal adds nothing to the integrator's sum (a restart takes
+       0 from it), every other clock adds +-1, saturating (a lemma on the sum register);
+       outputs 0 in reset
+     - rise after one strobe, bit 1, Bi-phase bit 0, restart while ``out_clk`` is high, a
+       Bi-phase sample outside the band not added, a half started from 0
+     - cell events and ``nc_phase_band`` as ``bs_formal_nco`` proves them (the band a free
+       input here); code not 7 and held between restarts

@@ -15,7 +15,7 @@ uses three blocks through their top modules and file lists).
 | formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in seven line codes | `doc/formatter.rst` | release 1.0 |
 | frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | release 1.0 |
 | payload subsystem | `fast_payload` | counter bank, accumulation memory on an SRAM macro, compressor, packetizer, code FIFO and formatter on one clock: pulses in, telemetry line out | `doc/payload.rst` | first version, layout open |
-| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.1, one data corruption open (known issues) |
+| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.2 |
 | shared wrappers | -- | reset and bit synchronizers, stream slice, 1R1W and one-port RAMs, RNRZ-L randomizer and derandomizer | `doc/common.rst` | used by the blocks |
 
 "Release 1.0" means: all the block's features, its specification, RTL, lint and elab clean,
@@ -441,22 +441,26 @@ gls BLOCK=payload` on the synthesized netlist of the same RTL (`GLS_NETLIST`,
   with the macro's model): `pl_gls_reset` and `pl_basic` pass (`pl_basic` again with the bench's
   job queue model, 217 s).
 
-## Bit synchronizer, release 1.0.1
+## Bit synchronizer, release 1.0.2
 
 The ground side's bit synchronizer: it recovers the bit timing of a raw line level (`line_in`,
 asynchronous, through `wp_sync_bit` and a three-sample majority filter) with a second-order
 digital loop: a 32-bit NCO, a phase detector that reads the NCO phase at each transition
 (folded onto the half bit for Bi-phase), proportional and integral terms as shifts (the
 integral shift normalized to the rate), the frequency term clamped to +-1/64 of the programmed
-rate. Each bit is decided by integrate and dump over its cell (half cells for Bi-phase, each
-decision straddling the transition the code always has); the Bi-phase half-bit ambiguity is
-resolved from the half that always carries a transition, proven or found half a bit off only by
-a lead of W/4 transitions in a window of a settled loop, and the half-bit flip is applied two
-edges after a cell event, so every `out_clk` phase next to it lasts 2 clocks; NRZ-L, NRZ-M,
+rate. Each bit is decided by integrate and dump over its cell (for Bi-phase over the middle half
+of each half cell, taken at the middle of each clock, each decision straddling the transition the
+code always has); the Bi-phase half-bit ambiguity is resolved from the half that always carries a
+transition, proven or found half a bit off only by a lead of W/4 transitions that the window's
+out-of-phase transitions could not make, in a window with the in-phase count for lock, and the
+half-bit flip is applied two edges after a cell event, so every `out_clk` phase next to it lasts
+2 clocks; NRZ-L, NRZ-M,
 NRZ-S, Bi-phase-L/M/S and RNRZ-L (shared `wp_derandomizer`) are decoded to NRZ-L bits, given as
 a strobe and bit and as a regenerated bit clock and data for `pcm_frame_sync` (rising edge
 mid-bit; at f_clk/8 each phase at least 3 clocks). A lock detector over a window of
-transitions, a dropout timer that counts the cell events half a bit from the code's transitions
+transitions, which declares lock only after the loop's pull-in span (32 transitions from an
+acquisition restart) and from a window whose mean phase error is within a limit (the loop on the
+line's rate), a dropout timer that counts the cell events half a bit from the code's transitions
 (so a run of one bit time less than the dropout keeps lock while the drift over it stays within
 half a bit), and a 16-bit saturating lock-loss counter; a loss of lock restarts acquisition and
 samples the configuration. Specification: `doc/bit_sync.rst` (loop equations, gains and their
@@ -469,50 +473,60 @@ NRZ-L), `cfg_nco_inc` (rate = f_clk x inc / 2^32), `cfg_kp_shift`, `cfg_ki_shift
 `out_strobe`, `out_bit`, `out_clk`, `out_data`; status `stat_lock`, `stat_lock_losses`,
 `stat_freq_offset` (the loop's frequency term, the measured offset).
 
-Release 1.0.1 (release 1.0 with its lock detector's dropout count and half-bit proof and the
-NCO's flip rule mended, and the port checker's strobe-interval bound derived from the loop)
-contains the units of `rtl/bit_sync/bit_sync.f` (line input, configuration, loop
-filter, NCO, integrate and dump, decoder, lock detector, the top level and the shared
-`wp_reset_sync`, `wp_sync_bit` and `wp_derandomizer`), the specification, the tests, the formal
-harnesses of `formal/bit_sync/`, the mutant table of `tests/bit_sync/mutants/` and the flow
-settings. None of its known issues is a hang for a line within the specification's rates,
-offsets and jitter, but one is a data corruption there, open: a half-bit slip after a lock
-declared while the loop pulls in, which a probe met once in 60,000 acquisitions (the known
-issues); so the release's "no known data corruption" does not hold for that case. The known
-issues say what probes found inside and outside the rated input.
+Release 1.0.2 (release 1.0.1 with its lock rule, its half-bit evidence and its Bi-phase bit
+decision mended; release 1.0.1 had mended the dropout count, the half-bit proof, the NCO's flip
+rule and the port checker's strobe-interval bound) contains the units of
+`rtl/bit_sync/bit_sync.f` (line input, configuration, loop filter, NCO, integrate and dump,
+decoder, lock detector, the top level and the shared `wp_reset_sync`, `wp_sync_bit` and
+`wp_derandomizer`), the specification, the tests, the formal harnesses of `formal/bit_sync/`,
+the mutant tables of `tests/bit_sync/mutants/` and the flow settings. None of its known issues
+is a data corruption or a hang for a line within the specification's rates, offsets and jitter;
+the known issues say what probes found inside and outside the rated input, and what the tests do
+not show.
 
 Figures (targets of the specification's test plan; each test fails when its target is missed):
 
-- `make test BLOCK=bit_sync`: 49 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
+- `make test BLOCK=bit_sync`: 53 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
   `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`,
   `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`,
   `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_dropout_margin`,
-  `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart` and `bs_gls_reset` in Icarus and
-  Verilator (the Icarus runs shorter, no 1 kbps), `bs_xinit` from random initial state. A line generator in its own time base (real-valued bit period, asynchronous to `clk`,
-  rate offset and steps, jitter, one-clock glitches, runs without transitions, dropouts, all
-  seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after
-  lock and checks every bit, counting errors and slips.
-- The mended lock detector and NCO, in Verilator (each also fails on the RTL before its mend):
-  `bs_dropout_margin`, 72 runs of exactly 64 bit times per code at a dropout of 65 (NRZ-L and
-  RNRZ-L, +1 %, the opening transition 1/16 to 1/8 bit early): 0 losses, 0 bit errors, and
-  each of 8 runs of 65 a loss; Bi-phase at a dropout of 2 with 1/8 bit of jitter, 20,000 bit
-  times per code and rate: 0 losses. `bs_ambiguity_stray`, 2,250 acquisitions onto ambiguous
-  Bi-phase patterns after a stray line change (no jitter, and 1/8 bit of jitter at W = 16 and
-  32): 0 locks, 0 flips, 0 wrong bits in lock. `bs_flip_edges`, 2,000 Bi-phase acquisitions
-  with flip requests at each edge from two before to two after a wrap and a mid event: shortest
-  `out_clk` high and low 2 clocks, setup and hold 2 clocks (the frame synchronizer's limits 2,
-  2, 1, 2). `bs_restart`, 800 restarts 0 to 3 edges after a flip request into NRZ-L at f_clk/8:
-  no flip after the restart, shortest phase 2 clocks.
+  `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart`, `bs_settled_lock`,
+  `bs_biphase_margin` and `bs_gls_reset` in Icarus and Verilator (the Icarus runs shorter, no 1
+  kbps), `bs_xinit` from random initial state. A line generator in its own time base
+  (real-valued bit period, asynchronous to `clk`, rate offset and steps, jitter, one-clock
+  glitches, runs without transitions, dropouts, placed cells with set edge displacements, all
+  seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after lock
+  and checks every bit, counting errors and slips, and a timed monitor matches each strobe in
+  lock to the bit due at its time.
+- The mended lock rule and bit decision, in Verilator (each test also fails on the RTL before
+  its mend, built without the bound checkers; the counts are in the commit messages): `bs_settled_lock`, 31,000 acquisitions from a restart (Bi-phase-M and -S at
+  f_clk/16, RNRZ-L at f_clk/8, the line 1 % fast and slow, +-1/8 bit of jitter, a Bi-phase start
+  phase that drives the frequency term away from the line's offset, every second acquisition
+  with every edge 1/8 bit early or late from the lock on): 1,476,168 strobes in lock matched by
+  their time, 0 wrong, 0 repeated or skipped, lock within 239.6 bit times at worst (limit
+  256). `bs_biphase_margin`, 18,000 placements of three transitions moved 1/8 bit the
+  wrong way around one Bi-phase decision at 16 clocks a bit and +-1 %: 163,820 strobes, 0 wrong,
+  0 losses.
+- Release 1.0.1's mends, in Verilator: `bs_dropout_margin`, 72 runs of exactly 64 bit times per
+  code at a dropout of 65 (NRZ-L and RNRZ-L, +1 %, the opening transition 1/16 to 1/8 bit
+  early): 0 losses, 0 bit errors, and each of 8 runs of 65 a loss; Bi-phase at a dropout of 2
+  with 1/8 bit of jitter, 20,000 bit times per code and rate: 0 losses. `bs_ambiguity_stray`,
+  2,250 acquisitions onto ambiguous Bi-phase patterns after a stray line change (no jitter, and
+  1/8 bit of jitter at W = 16 and 32): 0 locks, 0 flips, 0 wrong bits in lock. `bs_flip_edges`,
+  2,000 Bi-phase acquisitions with flip requests at each edge from two before to two after a
+  wrap and a mid event: shortest `out_clk` high and low 2 clocks, setup and hold 2 clocks (the
+  frame synchronizer's limits 2, 2, 1, 2). `bs_restart`, 800 restarts 0 to 3 edges after a flip
+  request into NRZ-L at f_clk/8: no flip after the restart, shortest phase 2 clocks.
 - `make perf BLOCK=bit_sync` (Verilator): every code from 1 kbps to its fastest rate (f_clk/8
   for the NRZ codes and RNRZ-L, f_clk/16 for Bi-phase) at +1 %, 0 errors, 0 slips; lock within
-  149 bit times at worst over 100 acquisitions per code and rate with random offsets within
-  +-1 % (limit 256); 10^5 bits per code with +-1/8 bit jitter at the fastest rate and at 50
-  clocks per bit (+-1 %), 0 errors, 0 slips; 2 x 10^4 bits per case with one-clock glitches
-  (NRZ codes at 16 and 50 clocks per bit, Bi-phase at 32), 0 errors; 64-bit runs without a
-  transition at +-1 % on a line without jitter, no bit lost; a step from -1 % to +1 % in lock,
-  no loss, the frequency term within 0.09 % of the offset; the line stopped and restarted:
-  lock lost once and found again within 67 bit times; `out_clk` phases, setup and hold at
-  least 3 clocks at f_clk/8.
+  166.9 bit times at worst over 100 acquisitions per code and rate with random offsets within
+  +-1 % (limit 256; NRZ-S at f_clk/8); 10^5 bits per code with +-1/8 bit jitter at the fastest
+  rate and at 50 clocks per bit (+-1 %), 0 errors, 0 slips; 2 x 10^4 bits per case with
+  one-clock glitches (NRZ codes at 16 and 50 clocks per bit, Bi-phase at 32), 0 errors; 64-bit
+  runs without a transition at +-1 % on a line without jitter, no bit lost; a step from -1 % to
+  +1 % in lock, no loss, the frequency term within 0.04 % of the offset; the line stopped and
+  restarted: lock lost once and found again within 131.4 bit times; `out_clk` phases, setup and
+  hold at least 3 clocks at f_clk/8; and the two tests above.
 - `make test BLOCK=system`: `sys_bitsync`, the formatter's line alone through the bit
   synchronizer into the frame synchronizer, all seven codes, the bit synchronizer programmed
   at the formatter's rate and 1 % above and below: every sync, ID and data or fill slot of
@@ -520,24 +534,31 @@ Figures (targets of the specification's test plan; each test fails when its targ
   the payload, its line alone through the bit synchronizer and the frame synchronizer, the
   packet parser and the expander: every recovered count within its code's step (7 rounds,
   896 counts).
-- `make coverage BLOCK=bit_sync`: 38/38 lines, 76/78 branches (97.4 %) of its own RTL, 35 of 35
-  cover points (the specification's "Cover points").
+- `make coverage BLOCK=bit_sync`: 46/47 lines (97.9 %), 82/84 branches (97.6 %) of its own RTL,
+  46 of 46 cover points (the specification's "Cover points"); not reached: the kp-4 arm of the
+  mean limit's scaling and the integrate sums' two saturation branches (known issues).
 - `make formal BLOCK=bit_sync`: six harnesses cut at unit boundaries (line input,
   configuration, lock detector, loop filter, NCO, outputs), every prove task proved unbounded
   (abc pdr; the NCO, the lock detector and the loop filter's frequency-term group by
-  k-induction), every cover task reached; the properties are also concurrent SVA in the bound
+  k-induction), every cover task reached; the lock detector's cover points that need lock are
+  reached on the harness's lock path (task `cover_lock`, depth 72: reset released, `restart`
+  low, a transition in every clock but a judgement's until the first lock); 46 s wall with
+  `make -j2` (`bs_formal_lock` 41 s). The properties are also concurrent SVA in the bound
   checkers.
 - `make mutants BLOCK=bit_sync`: 30 drawn faults (15 control, 15 datapath, the `shuf` draw in
-  the table's header), 26 killed by their tests (24 in Icarus; M05 in Verilator by the port
-  checker's `a_flip`, M15 by the loop checker's `a_cfg_biphase`), 3 proved equivalent by `eqy`
-  (M10, M18, M29), 1 waived (M14; see the known issues).
+  the table's header, carried to the mended RTL's lines), 26 killed by their tests (24 in
+  Icarus; M05 in Verilator by the port checker's `a_flip`, M15 by the loop checker's
+  `a_cfg_biphase`), 3 proved equivalent by `eqy` (M10, M18, M29), 1 waived (M14; see the known
+  issues); and 12 hand-made faults of the lock rule, the error sample and the counted band
+  (`tests/bit_sync/mutants/handmade.tsv`), all 12 killed, 6 of them only by a bound checker
+  (known issues).
 - `make pnr BLOCK=bit_sync` on the released RTL (IHP SG13G2, 20 ns clock, input and output
-  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 33
-  minutes on 2 cores beside a CI run): 4,857 synthesized cells; worst setup slack +9.935 ns
-  (slow) and +12.246 ns (fast), worst hold slack +0.307 ns (slow) and +0.130 ns (fast), 144
-  hold buffers; 0 of 4,910 signal nets unrouted, 0 violations in the router's DRC report (its
-  own checker on the final database prints 2 markers, not judged); `bs_gls_reset` and
-  `bs_reset` pass on the synthesized netlist.
+  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 15
+  minutes on 3 cores beside other simulations): 5,477 synthesized cells; worst setup slack
+  +9.951 ns (slow) and +12.257 ns (fast), worst hold slack +0.302 ns (slow) and +0.128 ns
+  (fast), 160 hold buffers; 0 of 5,565 signal nets unrouted, 0 violations in the router's DRC
+  report (its own checker on the final database prints 1 marker, not judged); `bs_gls_reset`
+  and `bs_reset` pass on the synthesized netlist (`make gls BLOCK=bit_sync`).
 
 ## Shared wrappers
 
@@ -1016,9 +1037,10 @@ port rules of its specification.
   budget; `cfg_ki_shift` >= 10 is the setting for long runs on a jittery line.
 - bit synchronizer: Bi-phase data that gives boundary and mid-cell transitions equally
   (Bi-phase-L all ones or zeros, -M all ones, -S all zeros) cannot show which half is the
-  boundary: the block neither locks nor flips on it (that takes a lead of W/4 in a settled
-  window) and once locked keeps its half. W/8 stray or misclassed transitions in one settled
-  window (2 at W = 16) would still make the lead; no test drives that many.
+  boundary: the block neither locks nor flips on it (that takes a lead of W/4 beyond 2 (W -
+  in-phase count) + 1, which its out-of-phase transitions and one stray cannot make) and once
+  locked keeps its half. Strays that land in phase are not in that bound: W/4 - 1 of them in one
+  window would make the lead; no test drives more than one.
 - bit synchronizer: `out_strobe`, `out_bit` and `out_clk` run whether locked or not, and only
   `stat_lock` says when the bits are good; a half-bit flip during acquisition gives one
   garbage bit. The 2-clock `out_clk` phases next to a flip are tested at kp 3 only
@@ -1079,35 +1101,69 @@ port rules of its specification.
   it at D = 128, 60 and 75 of 960 at D = 256 (none without jitter, none at D = 2, 17 and 65).
   The specification's "D - 1 never" is stated for runs over which the NCO turns R cells, as
   "Runs without transitions" budgets the drift; `bs_dropout_margin` runs D = 65 without jitter.
-- bit synchronizer, a data corruption at rated input (open): lock can be declared from the
-  first window while the loop is still pulling in, and the loop can then slip half a bit with
-  `stat_lock` high. A probe met it once in 60,000 acquisitions at the defaults (Bi-phase-M, 16
-  clocks a bit, the line at +1 %, 1/8 bit of jitter; 0 in 40,000 on the release 1.0 RTL, which
-  does not tell the two apart): the window ending at 20.5 bit times had 29 of 32 in phase and the
-  half proven while the frequency term was -0.1 % against the +1 % line; transitions beyond the
-  fold's 1/4 bit were then read against the other half, the term ran to -1.3 % and the NCO
-  slipped half a bit at about 32 bit times; the bits under `stat_lock` were wrong from there to
-  a loss at 65, and lock came back, right, at 108.9. "Loop filter"'s capture analysis (a step on
-  a settled loop, "pulls in without a cycle slip") leaves out this start-up transient, and no
-  rule holds lock back until the frequency term settles; the `bs_jitter` target is missed in
-  such a case. Not mended: a rule such as two good windows, or a settled frequency term, before
-  lock changes every lock time of the test plan and was not tried. No test reaches it; the
-  scoreboard, which aligns at each lock, would not count such bits as errors if lock fell
-  during its 16 settling bits.
-- bit synchronizer: the scoreboard re-aligns silently at every lock; only `bs_ambiguity_stray`
-  matches each strobe in lock to the bit due at its time (Bi-phase at 16 clocks a bit and
-  slower), so a decode half a bit off is counted as wrong bits there only. `bs_ambiguity_stray`,
-  `bs_restart` and `bs_flip_edges` read the top level's `lk_flip` (no flip, and the flip
-  requests' timing); the cover points `cp_flip_after_wrap` and `cp_flip_after_mid` read the
-  NCO's flip net. `bs_restart` sees a flip after a restart by the 2-clock phase it makes.
-- bit synchronizer: the settled-window flip rule makes acquisition on a jittery Bi-phase line
-  longer: a probe of 20,000 acquisitions per code at 16 clocks a bit with 1/8 bit of jitter
-  measured a worst of 143.9 to 166.0 bit times and a 99th percentile of about 103 (limit 256;
-  without the in-phase condition 135.5 to 144.9 and 85); over 244,000 acquisitions at the
-  defaults and at kp 2 / ki 6 and kp 4 / ki 10 none took more than 256. At W = 128 (lock count
-  102) an earlier probe measured up to 257.1 bit times, and at kp 5 (ki 11 to 14) with +-1 %
-  and jitter only 61 to 66 % of acquisitions locked within 400; the 256-bit target is stated at
-  the defaults only.
+- bit synchronizer: the scoreboard re-aligns silently at every lock; `bs_ambiguity_stray`,
+  `bs_settled_lock` and `bs_biphase_margin` also match each strobe in lock to the bit due at its
+  time (the timed monitor), so a decode half a bit off is counted as wrong bits in those three
+  only. `bs_ambiguity_stray`, `bs_restart` and `bs_flip_edges` read the top level's `lk_flip`
+  (no flip, and the flip requests' timing); the cover points `cp_flip_after_wrap` and
+  `cp_flip_after_mid` read the NCO's flip net. `bs_restart` sees a flip after a restart by the
+  2-clock phase it makes. `bs_settled_lock` moves the generator's record of bit starts to keep
+  its timed checks on the nominal grid while it displaces every edge (it writes the generator's
+  internal array).
+- bit synchronizer: the lock rule makes lock later: no lock within the pull-in span (32
+  transitions, about 64 bit times of NRZ data and 21 of Bi-phase at W = 32), and a window
+  refused while its mean error is beyond the limit. A model of the loop at the defaults refuses
+  about 27 % of a settled Bi-phase loop's windows at W = 16 and 3.5 % at W = 32 (computed; the
+  in-phase count refuses a further 2 to 3 %). Probes (Verilator, +-1/8 bit of jitter, 1 %
+  fast, random start) measured Bi-phase-M a mean of 68.3 and a worst of 220.4 bit times over
+  20,000 acquisitions (W = 16: 54.0 and 202.5 over 15,000), RNRZ-L at 8 clocks a bit a mean of
+  128 and a worst of 224 over 40,000 (before the Bi-phase limit was halved; the NRZ rule is
+  unchanged since), NRZ-L without jitter 128.4 and 170.0 over 400: inside 256 but with less
+  room than release 1.0.1 (a worst of 149 in `bs_acquire`). At W = 128 (lock count 102) an
+  earlier probe of the released rule measured up to 257.1 bit times, and at kp 5 (ki 11 to 14)
+  with +-1 % and jitter only 61 to 66 % of acquisitions locked within 400 (not run again); the
+  256-bit target is stated at the defaults only.
+- bit synchronizer: the lock rule's parts are shown needed unevenly. The pull-in span is what
+  `bs_settled_lock` needs (the released RTL and one with only the decision mend fail it); the
+  mean limit alone did not mend the slip (a probe: windows whose errors ramp through zero pass
+  it), and no test fails without it: the hand-made mutant without it is killed only by the port
+  checker's lock model. It is the only guard of a first window at W = 64 and 128, where the span
+  ends inside the first window; `bs_settled_lock` runs W = 32 only. The Bi-phase limit was
+  halved (1/64 bit at kp 3) after one half-bit slip in about 400,000 acquisitions with every edge
+  from the lock on 1/8 bit early (a lock with a residual of 0.625 % against the 0.59 % the full
+  limit admits); the counts do not separate the two limits (0 in 240,000 Bi-phase acquisitions
+  on each), so the halving rests on the fold-margin argument of "Lock detection". The limit
+  follows kp so that its admitted frequency residual stays the same, and the standing error it
+  admits doubles with each kp step: at kp 5 it equals the whole margin of either family, beyond
+  the recommended range it exceeds it; no test runs kp 4 or 6, where the limit's scaling steps.
+- bit synchronizer: at a dropout of 2, a Bi-phase-M or -S loop acquiring half a bit off has its
+  mid events on the line's boundaries, so a boundary transition jittered either side of its
+  event drops out every few bits, each restarting acquisition and clearing the frequency term;
+  it flips only from a window that completes between two such restarts (`bs_dropout_margin`'s
+  dropout-2 acquisitions lock, the Bi-phase-M one at 247.4 bit times on the fixed seed, limit
+  256: little room).
+- bit synchronizer: the Bi-phase decision's margin (specification, "Bit decision") is shown
+  exhaustively only in a model with the NCO at the line's rate and no loop correction inside a
+  counted window; the figure for random jitter (0 wrong in 2.7 x 10^9 decisions) is a model's,
+  and `bs_jitter` runs 10^5 bits a case. The NRZ decision keeps a least margin of 2 samples at
+  f_clk/8 (one more wrong sample would tie).
+- bit synchronizer: `bs_settled_lock` shows no failure of release 1.0.1 in its RNRZ-L groups (0 of
+  20,000; no stimulus lever was found for them), and its Icarus share (a twentieth) is too short
+  to show the released rule's failure reliably (1 of 1,550 at the fixed seed).
+- bit synchronizer: six of the twelve hand-made faults (the mean limit dropped, its lower side
+  dropped, the Bi-phase limit at the NRZ figure, either half-bit bound dropped, the band at the
+  clock's own phase) are killed only by the bound checkers, which restate the rule; no test's own
+  check of the bits fails on them (`bs_settled_lock` passes without the mean limit,
+  `bs_biphase_margin` with the band at the clock's phase). No Verilator test runs kp 4, so
+  coverage does not reach the kp-4 arm of the mean limit's scaling and `cp_lock_mean_kp_scaled`
+  rests on `bs_rate_restart` alone; in lock, a lead of -W/4 short of the out-of-phase bound now
+  keeps lock where release 1.0.1 lost it, and no point or test shows that case; no test puts a
+  window's error sum at exactly its limit. The mutation campaign's 120 s limit is shorter than
+  `bs_settled_lock`'s runs, so no row names it.
+- bit synchronizer: `bs_config_edges` times its dropout-0 loss from the hold request, not from
+  the line's last transition (up to 0.3 bit off by reading the generator, against a bound of
+  250 to 262 bit times); `bs_dropout`'s 100-cell run counts the generator's run cells, not the
+  line's still time (equal bits either side lengthen it; a false failure needs 28 of them).
 - bit synchronizer: at kp 2 / ki 6 (inside the recommended range) a probe at 16 clocks a bit,
   +0.58 % and 1/8 bit of jitter lost lock 2 to 3 times per 10^6 locked bits per Bi-phase code,
   the frequency term swinging to its clamp and the loop slipping half a bit; the jitter target
