@@ -1,10 +1,8 @@
 // bs_lock.v: PCM bit synchronizer lock detector.
-// Counts in-phase transitions and sums their errors over a window of
-// transitions, resolves the Bi-phase half-bit ambiguity from the transition
-// classes once the loop has settled, times dropouts in
-// cell events half a bit from the code's transitions, keeps the lock state and
-// the lock-loss counter, and issues each acquisition restart, at which the
-// configuration is sampled.
+// Per window of transitions: the in-phase count, the error sum and the half
+// classes; lock once past the pull-in span and on the line's rate, the
+// Bi-phase half-bit flip, dropout timing in cell events, the lock-loss counter
+// and each acquisition restart, at which the configuration is sampled.
 
 module bs_lock (
     input  wire        clk,

@@ -60,7 +60,8 @@ module bs_loop_filter (
   assign lf_inphase_c = cf_biphase ? (nc_phase[30] == nc_phase[29]) :
       (nc_phase[31] == nc_phase[30]);
   // The error's top bits with the detector's half range at 128 (1/2 bit NRZ,
-  // 1/4 bit Bi-phase), so the lock detector's mean limit is one figure for both.
+  // 1/4 bit Bi-phase): one sample width for both families, in whose units the
+  // lock detector's mean limits are set.
   assign lf_err_sample_c = cf_biphase ? nc_phase[30:23] : nc_phase[31:24];
 
   // -(e >>> s) taken as ~e >>> s: one unit of bias, no carry chain.
