@@ -591,18 +591,15 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit d12ed1e, on the 8-core machine
-with a probe of two simulators beside it for its first minutes: 14.3 minutes wall; lint, elab,
-formal (26 harnesses, every prove task proved unbounded, and the formatter's `open` task
-bounded to depth 80, as listed), mutants (seven tables and four hand-made faults, each passing)
-and coverage (every block) pass; `287 passed, 0 failed` (compressor 30, counter bank 50,
-expander 19, formatter 27, frame synchronizer 45, payload 40, bit synchronizer 49, system 8,
-common 19). The longest runs: `icarus:bs_ambiguity_stray` 109 s, `icarus:bs_flip_edges` 108 s,
-`verilator:bs_jitter` 106 s; the longest formal jobs `ff_formal_top` 52 s and `bs_formal_lock`
-46 s. An earlier run, of 6e121ef with a layout beside it, took 19.9 minutes with the same
-result. The commits after d12ed1e touch this README and fold three copies of a restart-and-lock
-sequence of the bit synchronizer's bench into one task (`bs_restart` and `bs_dropout_margin`
-run again in Icarus and Verilator: the same figures). It was not timed on a 2-core machine.
+`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit eb4a24c, on the 8-core machine:
+16.2 minutes wall; lint, elab, formal (26 harnesses, every prove task proved unbounded, and the
+formatter's `open` task bounded to depth 80, as listed), mutants (seven tables and the hand-made
+faults, each passing) and coverage (every block) pass; `291 passed, 0 failed` (compressor 30,
+counter bank 50, expander 19, formatter 27, frame synchronizer 45, payload 40, bit synchronizer
+53, system 8, common 19). The longest runs: `verilator:bs_rates` 256 s, `verilator:bs_settled_lock`
+249 s, `verilator:bs_counters` 205 s; the longest formal jobs `ff_formal_top` 47 s and
+`bs_formal_lock` 40 s. The commits after eb4a24c change two RTL comments of the bit synchronizer
+(lint and elab run on them) and this README. It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -1072,7 +1069,7 @@ port rules of its specification.
   `a_strobe_rate` failed on both (with its earlier bound; not run again with the bound derived
   from the loop). The release's claims are for lines within the specification's rates,
   offsets and jitter (the items above say what probes found there); the integrate sums' hold at +-(2^20 - 1) (`bs_integrate.v` lines
-  53 and 55, the two branches coverage does not reach) is reached only by such lines.
+  67 and 69, the two branches coverage does not reach) is reached only by such lines.
 - bit synchronizer: the formal harnesses are cut at unit boundaries, and their assumptions are
   other harnesses' properties or follow from them by reasoning, not one proof. No harness
   closes the loop, so "no correction moves the phase back across 0 (2^31 for Bi-phase)" is not
