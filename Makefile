@@ -102,7 +102,7 @@ compile = @mkdir -p $(@D) $(LOGS); rm -f $@; echo "build $(1) $(2)"; \
     if $(3) >$(LOGS)/build.$(1).$(2).log 2>&1; then touch $@; \
     else echo "BUILD FAILED $(1) $(2): see $(LOGS)/build.$(1).$(2).log"; fi
 
-.PHONY: help ci lint lint-format elab test perf coverage formal mutants pnr gls gls-netlist clean \
+.PHONY: help ci lint lint-format lint-mutants elab test perf coverage formal mutants pnr gls gls-netlist clean \
     $(addprefix run/,$(ALL_RUNS)) $(addprefix lint/,$(BLOCKS)) $(addprefix elab/,$(BLOCKS)) \
     $(addprefix coverage/,$(BLOCKS)) $(addprefix pnr/,$(BLOCKS)) $(addprefix gls/,$(BLOCKS)) \
     $(FORMAL_JOBS)
@@ -124,7 +124,7 @@ help:
 ci: $(addprefix run/,$(RUNS)) formal mutants coverage lint elab .WAIT test
 
 # ---------------------------------------------------------------- lint
-lint: lint-format $(addprefix lint/,$(LINT_BLOCKS))
+lint: lint-format lint-mutants $(addprefix lint/,$(LINT_BLOCKS))
 	@$(if $(NO_TOP),echo "lint: Verilator and slang not run for $(NO_TOP) (no top module)")
 	@echo "lint: clean"
 
@@ -133,6 +133,10 @@ lint-format:
 	@test -n "$(FMT)" || { echo "lint: no source files found"; exit 1; }
 	@echo "verible-verilog-format --verify: $(words $(FMT)) files under $(FMT_DIRS)"
 	@verible-verilog-format --flagfile=.verible-format --verify --inplace $(FMT)
+
+# Every mutant row's old text still on its line, so an RTL edit that moves a line fails here.
+lint-mutants:
+	@tests/mutants/run_mutants.sh --check $(foreach b,$(BLOCKS),$(MUTANTS_$(b)) $(MUTANTS_HANDMADE_$(b)))
 
 # The shared waivers, then the block's own (WAIVERS_<block>), each waiver with its reason.
 # LINT_PARAMS_<block> (name:-GP=V[,-GP=V...] sets) lints the top again at each parameter set with

@@ -4,8 +4,27 @@
 # run_mutants.sh WORK TABLE: prints each row's verdict and the totals; exits 1 on an unwaived
 # survivor, a row that could not be applied or run, a killing test that does not pass on the
 # unchanged RTL (this build's own run of it), or a table that is not 30 rows, half control.
+# run_mutants.sh --check TABLE...: exits 1 if a row's old text is not on its line (seconds; lint).
 set -u
 root=$(cd "$(dirname "$0")/../.." && pwd)
+if [ "${1:-}" = --check ]; then
+  shift
+  bad=0 rows=0
+  for table in "$@"; do
+    [ -f "$table" ] || { echo "missing $table"; bad=1; continue; }
+    while IFS=$'\t' read -r id file line class old new test waiver; do
+      case $id in '#'* | '' | id) continue ;; esac
+      rows=$((rows + 1))
+      text=$(sed -n "${line}p" "$root/$file" 2>/dev/null)
+      if [ -z "$old" ] || [ "$old" = "$new" ] || [[ $text != *"$old"* ]]; then
+        echo "$table: $id: old text not found on $file:$line, or new text the same"
+        bad=1
+      fi
+    done <"$table"
+  done
+  echo "mutant tables: $rows rows checked in $# tables"
+  exit $bad
+fi
 work=$1 table=$2 one=${3:-}
 build=${B:-build}
 [[ $build == /* ]] || build=$root/$build
