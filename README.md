@@ -613,7 +613,10 @@ counter bank 50, expander 19, formatter 27, frame synchronizer 45, payload 40, b
   set of `LINT_PARAMS_<block>` (counter bank: `NUM_CH` = 1 and 64; Verilator refuses a
   parameter the top does not have); then Verible's format check
   (`.verible-format`) on every `.v`, `.vh`, `.sv` and `.svh` file under `rtl/`, `tests/` and
-  `formal/` (with `BLOCK`, under that block's folders). A missing tool fails the target.
+  `formal/` (with `BLOCK`, under that block's folders); and every row of every mutant table,
+  drawn and hand-made, checked to have its old text on its line (`run_mutants.sh --check`), so
+  an RTL edit that moves a faulted statement fails here rather than in `make mutants`. A
+  missing tool fails the target.
 - `make test`: builds each testbench in Verilator (with `--assert`, the bound checkers, the
   block's cover points and line and branch coverage) and in Icarus (the bound checkers, cover
   points and bind files are compiled in Verilator builds only), plus a Verilator build from
