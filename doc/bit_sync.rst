@@ -127,7 +127,7 @@ port                        dir   width  reset  meaning
 ``out_bit``                 out   1      0      the decided NRZ-L bit, loaded with each
                                                 ``out_strobe``
 ``out_clk``                 out   1      0      regenerated bit clock: falls when
-                                                ``out_data`` changes, rises mid-bit
+                                                ``out_data`` is loaded, rises mid-bit
 ``out_data``                out   1      0      regenerated data, the same bits as
                                                 ``out_bit``
 ``stat_lock``               out   1      0      the lock detector's verdict
@@ -146,7 +146,8 @@ faster line.
 transitions show the loop in phase (the in-phase count), on the line's rate
 (its mean error within its code family's limit), past its pull-in (no window
 that ends within the first 32 transitions after an acquisition restart) and,
-for Bi-phase, on the right half (the half proven). A bit given under lock can
+for Bi-phase, on the right half (the half proven); from kp 4 the window before
+it must show the same (the loop no longer sweeping). A bit given under lock can
 also rest on decisions made before the lock: the level one cell earlier for
 NRZ-M, NRZ-S, Bi-phase-M and -S (``l(n-1)``, or ``a(n)`` for bit n, given at
 the end of cell n+1; `Decoding`_), the 15 levels before for RNRZ-L (the
@@ -173,9 +174,10 @@ field                  legal                                       out of range
 ``cfg_nco_inc``        2^13 to 2^29 (NRZ codes, RNRZ-L),           below: 2^13; above: the
                        2^13 to 2^28 (Bi-phase): 95.4 bps to        code's maximum
                        f_clk/8 or f_clk/16 at 50 MHz
-``cfg_kp_shift``       1 to 15 (recommended 2 to 5); the lock      0 is read as 1
-                       detector's mean limit follows it, per
-                       code family (`Lock detection`_)
+``cfg_kp_shift``       1 to 15 (recommended 2 to 5); from 4 lock   0 is read as 1
+                       needs two qualifying windows, from 6 the
+                       mean limit is 8 times wider
+                       (`Lock detection`_)
 ``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4)  effective shift capped at
                                                                    31
 ``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
@@ -183,7 +185,7 @@ field                  legal                                       out of range
                        refuses; lock still needs the mean error    and never flips
                        within the limit, a window past the
                        pull-in span and, for Bi-phase, the half
-                       proven)
+                       proven; from kp 4 two such windows)
 ``cfg_unlock_count``   0 to W; 0: never lost by the in-phase       above W: lost at every
                        count (Bi-phase half a bit off, a lead of   window end
                        at most -W/4 and at most -(2 (W - in-phase
@@ -252,16 +254,27 @@ ambiguity`_.
   that clock's step, ``(phase(k) + (step(k) >> 1)) mod 2^31``: the quarter of
   the half cell that the NCO is in at the middle of clock k, for the bit
   decision (`Bit decision`_). The proportional correction is left out.
-* No correction moves ``phase`` back across 0, and for Bi-phase none back
-  across 2^31: the proportional term is ``-Kp`` times the phase error that it
-  corrects, and that error is the distance from the boundary it is measured
-  against (`Phase detector`_), so with Kp <= 1/2 the corrected phase stays on
-  the same side, even with two corrections in flight (transitions at least
-  two clocks apart after the filter, each correction applied two clocks after
-  its transition). ``inc + f`` is always positive (``|f| <= inc/64``).
+* On the rated line no correction moves ``phase`` back across 0, and for
+  Bi-phase none back across 2^31: the proportional term is ``-Kp`` times the
+  phase error that it corrects, the distance from the boundary it is measured
+  against (`Phase detector`_), and is applied two clocks after its
+  transition, so before the next transition of a rated line measures the
+  phase (at least 3 clocks later: half a cell less twice 1/8 bit of jitter
+  and a clock of rounding, Bi-phase at 16 clocks a bit); with Kp <= 1/2 the
+  corrected phase stays on the same side. ``inc + f`` is always positive
+  (``|f| <= inc/64``).
+  A burst of transitions closer than that (noise, outside the rated input) is
+  corrected from errors measured before the corrections still in flight: at
+  two clocks apart each error is one correction stale, x(n+1) = x(n) - Kp
+  x(n-1), which keeps its sign through any burst only for Kp <= 1/4 (kp >=
+  2); at one clock apart (the majority filter's five-capture exception,
+  `Line input`_) two stale, which needs Kp <= 4/27 (kp >= 3). At kp 1, three
+  transitions two clocks apart more than 16 steps into a cell carry the sum
+  below 0: the NCO then makes a mid event and an early wrap, inserting a cell
+  with ``out_clk`` phases of one clock.
 * *Flip rule.* A flip is applied at the second edge after a wrap or a mid
   event (``V+2`` for the event at ``V``), when ``V+1`` was no event and
-  ``V+2`` is no edge where the step alone would wrap or would first reach
+  ``V+2`` is no edge where the sum without the flip would wrap or first reach
   2^31 in the cell (there it would also carry ``phase`` past 2^32 and end the
   cell with no mid event); a flip not applied there waits for the next event.
   An acquisition restart drops a flip not yet applied (the new configuration
@@ -563,11 +576,12 @@ Lock detection
           |  ACQUIRE    |----+ half-bit flip
           | stat_lock 0 |<----------------------------------+
           +------+------+                                   |
-                 | window end: in-phase >= lock count,      | window end: in-phase <
-                 | -L < error sum < L, past the pull-in     | unlock count, or half a
-                 | span and, for Bi-phase, the half         | bit off; or dropout:
-                 | proven                                   | stat_lock_losses + 1,
-                 v                                          | configuration sampled
+                 | window end: the window qualifies         | window end: in-phase <
+                 | (in-phase >= lock count, -L < error sum  | unlock count, or half a
+                 | < L, for Bi-phase the half proven), past | bit off; or dropout:
+                 | the pull-in span; from kp 4 the window   | stat_lock_losses + 1,
+                 | before it qualified too                  | configuration sampled
+                 v                                          |
           +-------------+                                   |
           |   LOCKED    |-----------------------------------+
           | stat_lock 1 |
@@ -579,23 +593,21 @@ Lock detection
   (`Bi-phase half-bit ambiguity`_) and the *error sum*, the sum of the error
   samples (`Phase detector`_), 16 bits signed; all are cleared and captured
   together.
-* *Mean limit*, per code family: L = 16 W 2^s for the NRZ codes and RNRZ-L
-  and L = 8 W 2^s for Bi-phase, with s = 0 for kp <= 3, 1 for kp 4, 2 for
-  kp 5 and 3 for kp >= 6 (kp the sampled ``cfg_kp_shift``, 0 read as 1). A
-  window's mean is *within the limit* when -L < error sum < L. From kp 3 to
-  kp 6 that puts its mean proportional step, Kp times its mean error, within
-  1/64 of the detector's half range for the NRZ codes and RNRZ-L and 1/128
-  for Bi-phase: at kp 3 a mean error within 1/16 bit and 1/64 bit. Below kp 3
-  the kp-3 limit stands. From kp 6 the NRZ limit, 128 W, takes in every sum
-  but the least and refuses only a window whose every sample is -128; the
-  Bi-phase one, 64 W (a mean error of 1/8 bit), still binds.
+* *Mean limit*, per code family: L = 16 W for the NRZ codes and RNRZ-L and
+  L = 8 W for Bi-phase, 8 times that (128 W and 64 W) from kp 6 (kp the
+  sampled ``cfg_kp_shift``, 0 read as 1). A window's mean is *within the
+  limit* when -L < error sum < L: a mean error within 1/16 bit for the NRZ
+  codes and RNRZ-L and 1/64 bit for Bi-phase, at every kp of the recommended
+  range. From kp 6 the NRZ limit takes in every sum but the least and refuses
+  only a window whose every sample is -128; the Bi-phase one (a mean error of
+  1/8 bit) still binds.
 
-  ==================  =======  ====  ====  =======
-  L                   kp <= 3  kp 4  kp 5  kp >= 6
-  ==================  =======  ====  ====  =======
-  NRZ codes, RNRZ-L   16 W     32 W  64 W  128 W
-  Bi-phase            8 W      16 W  32 W  64 W
-  ==================  =======  ====  ====  =======
+  ==================  =======  =======
+  L                   kp <= 5  kp >= 6
+  ==================  =======  =======
+  NRZ codes, RNRZ-L   16 W     128 W
+  Bi-phase            8 W      64 W
+  ==================  =======  =======
 
 * *Pull-in span*: the first 32 transitions after an acquisition restart,
   counted exactly as the window counts them. A window whose W-th transition
@@ -604,11 +616,16 @@ Lock detection
   the first, from W = 64 none. 32 transitions are twice the loop's settling
   time constant at kp 3: 1/(zeta wn) = 2/(D Kp) bit times (`Loop filter`_), or
   2/Kp transitions for either code family.
-* *Lock*: in ACQUIRE a window gives lock when its in-phase count is at least
-  ``cfg_lock_count``, its mean is within the limit, it is no pull-in window
-  and, for Bi-phase, the half is proven. A flip needs only the in-phase count
-  and the half a bit off (`Bi-phase half-bit ambiguity`_): a pull-in window
-  may flip. In LOCKED the error sum and the pull-in span play no part.
+* A window *qualifies* when its in-phase count is at least
+  ``cfg_lock_count``, its mean is within the limit and, for Bi-phase, the
+  half is proven.
+* *Lock*: in ACQUIRE a window gives lock when it qualifies and is no pull-in
+  window, and, from kp 4, the window judged before it since the same
+  acquisition restart qualified too (that one may be a pull-in window; the
+  first window after a restart has none before it). A flip needs only the
+  in-phase count and the half a bit off (`Bi-phase half-bit ambiguity`_): a
+  pull-in window may flip. In LOCKED the error sum, the pull-in span and the
+  window before play no part.
 * A window ends at its W-th transition and is judged in the clock after:
   with ``E`` the capture edge of the W-th transition (`Line input`_),
   ``stat_lock`` and ``stat_lock_losses`` change at ``E+6`` and a half-bit flip
@@ -655,32 +672,45 @@ Why the mean limit and the pull-in span: a loop whose frequency term lags
 the line by a rate error d - F (`Loop filter`_) holds a standing phase error
 (d - F) / (D Kp) bit, or is still in its pull-in transient. With the line 1 %
 off and F still 0 that error is 0.16 bit for random NRZ data and 0.053 bit for
-random Bi-phase: most transitions are still in phase, and a lucky window has
-the in-phase count and, for Bi-phase, the half proven. Declared locked, such
-a loop goes on pulling: for Bi-phase, transitions beyond the fold's 1/4 bit
-are read against the other half, and the loop can slip half a bit or decide
-bits wrong under ``stat_lock``. The mean limit refuses such a window until
-d - F is within D/128 of the rate for the NRZ codes and D/512 for Bi-phase
-(0.39 % and 0.29 % with random data, D = 1/2 and 3/2). The limit grows with
-1/Kp as the standing error does, so that residual is the same from kp 3 to
-kp 6; below kp 3 the kp-3 limit admits 2^(3-kp) times more. The pull-in span
-keeps the windows in which the frequency term has had less than two time
-constants from giving lock at all.
+random Bi-phase at kp 3: most transitions are still in phase, and a lucky
+window has the in-phase count and, for Bi-phase, the half proven. Declared
+locked, such a loop goes on pulling: for Bi-phase, transitions beyond the
+fold's 1/4 bit are read against the other half, and the loop can slip half a
+bit or decide bits wrong under ``stat_lock``. The mean limit bounds the
+standing error a lock admits, and so refuses such a window until d - F is
+within D Kp / 16 of the rate for the NRZ codes and D Kp / 64 for Bi-phase
+(at kp 3 0.39 % and 0.29 % with random data, D = 1/2 and 3/2; half that at
+kp 4, a quarter at kp 5; below kp 3 more, as the loop holds the line
+tighter). The pull-in span keeps the windows in which the frequency term has
+had less than two time constants from giving lock at all.
+
+Why two windows from kp 4: the span is two of the loop's time constants,
+2/Kp transitions, only up to kp 3 (one at kp 4, half at kp 5). A slower loop
+can still be sweeping through the line's phase after it, the proportional
+term unable to hold the line while the frequency term is far from its rate.
+Over one window such a sweep can ramp the errors through zero: most
+transitions in phase, the mean near zero, the window qualifies. The window
+after it carries the ramp on, off centre, and fails the count or the limit;
+two in a row admit only a ramp slow enough that the loop is holding the
+line. Up to kp 3 the span alone covers the transient, and the first lock
+comes one window sooner.
 
 Why Bi-phase has half the NRZ limit: its fold lies 1/4 bit from the loop's
 centre, where the NRZ codes' detector wraps only at 1/2 bit. The rated jitter
 (1/8 bit) and a clock of rounding at 16 clocks a bit (1/16 bit) leave 1/16 bit
 for the standing error of an admitted frequency residual and the pull that
 follows it, where the NRZ codes have 1/4 bit (1/2 less 1/8 of jitter and a
-clock of 1/8 bit at 8 clocks a bit). At kp 3 the limits admit a standing error
-of 1/16 bit (NRZ) and 1/64 bit (Bi-phase). That bound doubles with each step
-of kp from 3 to 6: at kp 5 it is each family's whole margin (1/4 and 1/16
-bit), leaving none for the pull, and from kp 6, above the recommended gains,
-twice the margin.
+clock of 1/8 bit at 8 clocks a bit). The limits admit a standing error of
+1/16 bit (NRZ) and 1/64 bit (Bi-phase) at every kp up to 5. From kp 6, above
+the recommended gains, the frequency term's jitter-driven wander alone gives
+standing errors beyond that (the wander grows with Ki, the standing error it
+causes with 1/Kp), so the limit is 8 times wider there, twice each family's
+margin: such a loop locks, and the jitter target is not claimed for it.
 
 =================  ==========  =============  ==================  ===================
-code family        L at kp 3   mean error     residual admitted   left for standing
-                               within, kp 3   (random data)       error and pull
+code family        L, kp <= 5  mean error     residual admitted   left for standing
+                               within         at kp 3 (random     error and pull
+                                              data)
 =================  ==========  =============  ==================  ===================
 NRZ codes,         16 W        1/16 bit       D/128 = 0.39 %      1/4 bit
 RNRZ-L
@@ -712,8 +742,8 @@ W      NRZ-L, by the mean limit      Bi-phase-L, by the  Bi-phase-L, by the mean
 These are computed, not measured by a test; the model does not judge the
 Bi-phase half. About 95 % of a settled Bi-phase loop's windows at W = 32, and
 70 % at W = 16, pass both the mean limit and the in-phase count. The scatter
-does not depend on kp: from kp 4 the wider limit costs less, and below kp 3 a
-tighter one would refuse settled windows for the scatter alone.
+does not depend on kp, so the same limit serves every kp up to 5; a tighter
+one would refuse settled windows for the scatter alone.
 
 Why these defaults: with random data and the loop settled, every transition
 is in phase (NRZ at 8 clocks per bit: 1/8 bit of jitter plus 1/16 of rounding
@@ -725,6 +755,13 @@ Bi-phase. Lock comes at the end of the first window past the pull-in span
 that meets the lock rule; while the frequency term pulls in, the mean limit
 holds it back. The target is lock within 256 bit times of the first bit of
 random data (`Test plan`_).
+
+From kp 4 lock comes later: ``bs_kp_steps`` (``make test``, Verilator; ki
+2 kp + 2, 1/8 bit of jitter) measures with the line 1 % off means of 225 to
+244 bit times (NRZ codes) and 146 to 159 (Bi-phase) at kp 4, 391 to 472 at
+kp 5, and a worst of 876.9; on the programmed rate 139 to 285. At kp 5 with
+ki 14, the top of its range, a probe found most acquisitions not locked
+within 1,024 bit times. The 256-bit target is stated at the defaults.
 
 Measured by ``make perf BLOCK=bit_sync`` (``bs_acquire``, 100 acquisitions
 per code and rate from random phases, the line at random offsets within
@@ -750,7 +787,8 @@ Bi-phase-M and -S the cell before it) is on the outputs from ``W+2``::
 
 * ``out_strobe`` is high for one clock per cell; ``out_bit`` and ``out_data``
   change only with it and hold until the next.
-* ``out_clk`` falls with each change of ``out_data`` and rises two edges after
+* ``out_clk`` falls at each ``out_strobe`` (as ``out_data`` is loaded, whether
+  or not its value changes) and rises two edges after
   the mid event: the rising edge sits in the middle of each output bit, to the
   rounding of the NCO, and the data are stable for a half bit on each side.
 * A half-bit flip (Bi-phase, while acquiring) cuts one cell. Its event comes
@@ -806,9 +844,9 @@ an error, a missing or an extra bit (a slip) fails. Some tests also run the
 bench's timed monitor, which matches each strobe in lock by its time to the
 generated bit due then (a strobe with none due within 1/4 bit counts as a
 wrong bit: half the distance to a Bi-phase decode half a bit off; within 1/2
-bit for RNRZ-L in ``bs_settled_lock``, which has no half-bit decode and whose
+bit for the NRZ codes and RNRZ-L, which have no half-bit decode and whose
 strobes in lock lie up to about 1/4 bit from their due time at 8 clocks a
-bit).
+bit). The Icarus runs are shorter and each prints what it leaves out.
 
 Targets, each measured by ``make test`` (the perf runs also by ``make perf``),
 each failing its test when missed:
@@ -839,8 +877,10 @@ restarts
 test                    what it does
 ======================  ==========================================================================
 ``bs_codes``            all seven codes at 8, 16 (Bi-phase), 20 and 37.5 clocks per bit, random
-                        data at the programmed rate: lock, every bit after it; code 7 as NRZ-L
-``bs_rates``            every code at 1 kbps (Verilator; Icarus a shorter run at 10 kbps), 100
+                        data at the programmed rate, 2,000 bits a case (Icarus 400): lock, every
+                        bit after it, and every strobe in lock matched by its time to the bit
+                        due then (the timed monitor); code 7 as NRZ-L
+``bs_rates``            every code at 1 kbps (Verilator; Icarus from 100 kbps), 100
                         kbps, 1 Mbps and its maximum rate (f_clk/8 or f_clk/16), at +1 % offset
 ``bs_offset``           -1 %, +1 %, and the rate stepped from -1 % to +1 % while locked: no loss,
                         no bit error; without jitter, ``stat_freq_offset`` / inc within 0.25 % of
@@ -849,15 +889,19 @@ test                    what it does
                         code at its fastest rate and at 1 Mbps: lock within 256 bit times
                         (perf line: worst and mean lock time in bits)
 ``bs_jitter``           +-1/8 bit uniform edge jitter, every code at its fastest rate and at
-                        50 clocks per bit, 10^5 bits (Verilator; 10^4 Icarus)
+                        50 clocks per bit, 10^5 bits (Verilator; Icarus 3,000 at the fastest rate
+                        and 500 at 50 clocks per bit)
 ``bs_glitch``           one-clock glitches in random cells (NRZ codes and RNRZ-L at 16 and 50
-                        clocks per bit; Bi-phase at 32): no error, no slip, no loss of lock
+                        clocks per bit; Bi-phase at 32), 20,000 bits a case (Icarus 800): no
+                        error, no slip, no loss of lock
 ``bs_long_run``         runs of 64 cells without a transition (NRZ-L ones and zeros, NRZ-M zeros,
                         NRZ-S ones) at -1 % and +1 % offset, no jitter, after 256 bits of lock, at
                         8 and 50 clocks per bit
 ``bs_dropout``          line held for longer than the dropout: ``stat_lock`` falls, the loss is
                         counted, lock again within 256 bit times of the line's restart, in every
-                        code; a run of 100 bits (dropout 128) keeps lock
+                        code, the loss within the dropout's bounds of the line's last
+                        transition; a still line short of the dropout (a run of 100 cells,
+                        dropout 128, its still time measured on the line) keeps lock
 ``bs_ambiguity``        Bi-phase-L/M/S started at every quarter bit of initial phase: lock on
                         the right half, every bit after lock; Bi-phase-L from an all-ones
                         prefix (and -M from all ones, -S from all zeros) into random data: no
@@ -867,7 +911,8 @@ test                    what it does
                         ``out_strobe``, the ``out_clk`` bits equal to ``out_bit``
 ``bs_config``           every field changed while locked (no effect until a sampling edge), at
                         restart and at a loss of lock; clamps of the increment and code 7;
-                        lock and unlock counts at their edges; window sizes
+                        lock and unlock counts at their edges; window sizes, lock at each only
+                        at a window end past the pull-in span
 ``bs_restart``          restart in lock and while acquiring: lock drops at once, no loss counted,
                         acquisition from the new configuration; restart next to a flip request:
                         Bi-phase-L acquisitions at 16 to 32 clocks per bit (line within +-1 %)
@@ -899,7 +944,8 @@ test                    what it does
 ``bs_config_edges``     kp 0 read as 1: from reset on one line (NRZ-L, 10 clocks per bit, +0.4 %,
                         1/8 bit of jitter) kp 0 and kp 1 give the same outputs clock for clock,
                         kp 2 others; dropout 0 read as 256: a still line of 240 cells keeps
-                        lock, one of 272 loses it 250 to 262 bit times after it stopped; ki 15
+                        lock, one of 272 loses it 255.5 to 256.5 bit times after the line's
+                        last transition (Bi-phase-L's bound, and a clock to read it); ki 15
                         at inc 32,767 (ki + L capped at 31; Verilator only): lock, every bit,
                         the frequency term within 0.25 % of a line 0.5 % slow, at most one unit
                         per step
@@ -967,6 +1013,27 @@ test                    what it does
                         every strobe while ``stat_lock`` is 1, from the first on, matched by its
                         time to the bit due then (a window of 1/4 bit for Bi-phase, 1/2 bit for
                         RNRZ-L): no wrong bit, none repeated or skipped
+``bs_kp_steps``         kp 2, 4 and 5 with ki 2 kp + 2 (6, 10, 12), the other settings the
+                        defaults: NRZ-L and RNRZ-L at 8 clocks per bit, Bi-phase-L, -M and -S at
+                        16, the line exactly 1 % fast and 1 % slow, random data, +-1/8 bit of
+                        jitter, ``bs_settled_lock``'s acquisitions, 150 per code, offset and kp
+                        (Icarus 12): every strobe in lock matched by its time to the bit due then
+                        (1/4 bit for Bi-phase, 1/2 bit for the NRZ codes): no wrong bit, none
+                        repeated or skipped, lock within 1,024 bit times; lock times printed
+                        (the 256-bit target is stated at the defaults)
+``bs_wide_window``      W = 64 and 128 (lock and unlock counts at the defaults' ratio to W, 26/32
+                        and 16/32), kp 3: Bi-phase-L, -M, -S at 16 clocks per bit, NRZ-L and
+                        RNRZ-L at 8, +-1 %, +-1/8 bit of jitter, 200 acquisitions per code,
+                        window and offset (Icarus 10), each checked for 128 bits in lock by the
+                        timed monitor: no wrong bit, none repeated or skipped, lock within 8 W
+                        bit times
+``bs_lock_limits``      ``bs_lock`` alone against a model of this section, clock for clock:
+                        windows at the lock rule's exact bounds (error sums at L - 1, L, L + 1
+                        and their negatives per family and kp arm, the pull-in span's edge, the
+                        lock and unlock counts, the half-bit margin and out-of-phase bound), the
+                        dropout at D - 1 and D events, restarts and dropouts at a judging clock
+``bs_lock_random``      ``bs_lock`` alone against the same model, random legal stimulus biased to
+                        the bounds
 ``bs_xinit``            Verilator, random initial state: lock and every bit after it
 ``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
 ======================  ==========================================================================
@@ -1052,15 +1119,16 @@ cover point                         what it shows
 ``cp_biphase_half_unproven``        while acquiring, a Bi-phase window with a lead
                                     strictly between -W/4 and W/4, the in-phase count
                                     for lock, its error sum within the mean limit and
-                                    past the pull-in span: no lock, no flip
+                                    past the pull-in span (from kp 4, the window before
+                                    qualified): no lock, no flip
 ``cp_biphase_proven_at_margin``     while acquiring, a lead of exactly W/4 (2o + 2 no
                                     more), the in-phase count, the error sum within
                                     the mean limit, past the pull-in span: lock
 ``cp_biphase_proven_at_bound``      the same with a lead of exactly 2o + 2, above W/4:
                                     lock
 ``cp_biphase_proof_below_bound``    while acquiring, a lead of W/4 or more but below
-                                    2o + 2, all else for lock: the half unproven, no
-                                    lock
+                                    2o + 2, all else for lock (from kp 4, the window
+                                    before qualified): the half unproven, no lock
 ``cp_biphase_off_at_margin``        while acquiring, a lead of exactly -W/4 (2o + 2 no
                                     more than W/4) with the in-phase count for lock: a
                                     flip
@@ -1073,21 +1141,30 @@ cover point                         what it shows
                                     in-phase count for lock: no flip
 ``cp_lock_refused_mean``            while acquiring, past the pull-in span, a window
                                     with the in-phase count (Bi-phase: the half
-                                    proven) and its error sum outside the mean limit:
-                                    no lock
+                                    proven) and its error sum outside the mean limit
+                                    (from kp 4, the window before qualified): no lock
 ``cp_flip_mean_outside``            while acquiring, a Bi-phase window half a bit off
                                     with the in-phase count and its error sum outside
                                     the mean limit: a flip (the flip reads no sum)
 ``cp_lock_refused_pull_in``         a pull-in window with the in-phase count, the error
                                     sum within the mean limit and for Bi-phase the
-                                    half proven: no lock
+                                    half proven (from kp 4, the window before
+                                    qualified): no lock
 ``cp_flip_in_pull_in``              a pull-in window of a Bi-phase acquisition half a
                                     bit off with the in-phase count for lock: a flip
 ``cp_lock_mean_near_limit``         lock from a window whose error sum is 3/4 of the
                                     mean limit or more in magnitude
-``cp_lock_mean_kp_scaled``          lock at kp 4 or more from a window whose error sum
-                                    lies beyond the limit at kp 3 (16 W for the NRZ
+``cp_lock_mean_kp_scaled``          lock at kp 6 or more from a window whose error sum
+                                    lies beyond the limit up to kp 5 (16 W for the NRZ
                                     codes, 8 W for Bi-phase)
+``cp_lock_two_windows``             at kp 4 or 5, lock from a window past the pull-in
+                                    span whose predecessor since the restart qualified
+``cp_lock_refused_first_of_two``    at kp 4 or 5, while acquiring, a qualifying window
+                                    past the pull-in span after a judged window that
+                                    did not qualify: no lock
+``cp_lock_after_pull_in_pair``      at kp 4 or 5, lock from the first window past the
+                                    pull-in span, its predecessor a pull-in window that
+                                    qualified
 ``cp_flip_after_wrap``              a flip applied two edges after a wrap: it makes the
                                     mid event
 ``cp_flip_after_mid``               a flip applied two edges after a mid event: it makes
@@ -1157,10 +1234,12 @@ widths are the design's own.
      - sampling edges (restart, first edge after reset, edge after a loss or a dropout while
        acquiring); lock state against the harness's windows (W transitions, judged the clock
        after), lock and unlock counts at their edges; the error sum (16 bits, cleared and
-       captured with the counts) within -L .. L, L = 16 W 2^s (NRZ codes, RNRZ-L) or 8 W 2^s
-       (Bi-phase) from kp, for lock only (the limit typed into the harness, not taken from the
-       design's constants); the
-       Bi-phase lead with the out-of-phase bound (half proven at lead >= W/4 and >= 2 (W -
+       captured with the counts) within -L .. L, L = 16 W (NRZ codes, RNRZ-L) or 8 W
+       (Bi-phase) up to kp 5 and 8 times that from kp 6, for lock only (the limit typed into
+       the harness from the table, not taken from the design's constants); from kp 4 lock only
+       when the window judged before it since the restart qualified; at the exact bounds: no
+       lock at a sum of exactly L or -L, none from the window judged with exactly 32
+       transitions counted, and from kp 6 no NRZ sum reaching L - 1; the Bi-phase lead with the out-of-phase bound (half proven at lead >= W/4 and >= 2 (W -
        in-phase count) + 2, half a bit off at lead <= -W/4 and <= -(2 (W - in-phase count) +
        2), unproven otherwise) in lock, flip and loss; the pull-in span (no lock from a window
        whose W-th transition is among the first 32 after the restart; a flip may come from
@@ -1176,15 +1255,21 @@ widths are the design's own.
        lock no loss), lock and flip at exactly the bound, a window refused as a pull-in
        window (W = 16: second window; W = 32: first), lock at the first window after the
        span (W = 16: third; W = 32: second) and at W = 64 from the first, a flip from a
-       pull-in window, the mean limit at both ends in each family (no lock at L, NRZ at kp 5,
-       and at -L, Bi-phase at kp 3; lock at L - 1, kp 3, and at -L + 1, kp 4, in each family),
-       at kp 6 the NRZ limit refusing only a window of samples all -128 and the Bi-phase one a
-       window summing to -64 W, dropout at the D-th event, a transition winning over the D-th
+       pull-in window, the mean limit at both ends in each family and at kp 3, 4, 5 and 6 (no
+       lock at L or -L, lock at L - 1 and -L + 1; at kp 6 the NRZ limit refusing only a window
+       of samples all -128 and the Bi-phase one a window summing to -64 W, and a lock at the
+       highest NRZ sum, 127 W); from kp 4 lock at kp 4 from the third window at W = 16 after a
+       qualifying pull-in window and at kp 5 from the second at W = 32, a qualifying window
+       after one that did not qualify (no lock) and the window after it (lock), a qualifying
+       first window at W = 64 (no lock); in lock a lead of exactly -W/4 short of the
+       out-of-phase bound (lock kept) and at it (lock lost); a flip at exactly the margin,
+       dropout at the D-th event, a transition winning over the D-th
        event, a window half a bit off without the in-phase count (no flip), a Bi-phase-L
        dropout counted in wraps
      - configuration held between sampling edges, code not 7, dropout 1 to 256; transitions,
        error samples, wraps and mid events free; prove by k-induction on lemmas that tie the
-       harness's counts, sums and transitions since the restart to the detector's registers;
+       harness's counts, sums, transitions since the restart and previous window's verdict to
+       the detector's registers;
        the cover points that need lock or a window past the span (task ``cover_lock``) are
        reached with reset released, ``restart`` low and a transition in every clock but a
        judgement's until the first lock

@@ -108,8 +108,8 @@ module bs_config (
         cf_dropout_q      <= (cfg_dropout_bits == 8'd0) ? BS_DROP_ZERO : {1'b0, cfg_dropout_bits};
       end
       // Follows the sampled increment one clock later, off the port timing path:
-      // only a transition in the clock right after a restart meets the old
-      // shift, one step of an integrator that the restart has just cleared.
+      // only the update of a transition captured four edges before a sampling
+      // edge, made after the clear, meets the old shift: one integrator step.
       cf_ki_eff_q <= cf_ki_sum_c[BS_SHIFT_W] ? BS_SHIFT_MAX : cf_ki_sum_c[BS_SHIFT_W-1:0];
     end
   end

@@ -41,13 +41,16 @@ localparam [BS_WIN_W-1:0] BS_WIN_BASE = 8'd16;  // W at cfg_lock_window = 0
 localparam [BS_WIN_W-1:0] BS_HALF_MARGIN = 8'd4;  // at cfg_lock_window = 0
 // Lock on the line's rate: the window's summed error samples (the top 8 bits of each
 // transition's error, scaled so that the detector's half range is 128: 2^-8 bit for the NRZ
-// codes, 2^-9 bit for Bi-phase) within W x 16 x 2^(kp-3) either side for the NRZ codes and
-// W x 8 x 2^(kp-3) for Bi-phase, kp taken as 3 to 6. W = 128 transitions of at most 128 need 16
-// signed bits.
+// codes, 2^-9 bit for Bi-phase) within W x 16 either side for the NRZ codes and W x 8 for
+// Bi-phase, 8 times that from kp 6. W = 128 transitions of at most 128 need 16 signed bits.
 localparam integer BS_ERR_W = 8;
 localparam integer BS_ERR_SUM_W = 16;
 localparam [BS_ERR_SUM_W-1:0] BS_MEAN_LIMIT_NRZ = 16'd256;  // W x 16 at cfg_lock_window = 0
 localparam [BS_ERR_SUM_W-1:0] BS_MEAN_LIMIT_BIPH = 16'd128;  // W x 8 at cfg_lock_window = 0
+localparam [3:0] BS_KP_WIDE_LIMIT = 4'd6;  // from this kp the limit is 2^3 times wider
+localparam integer BS_WIDE_LIMIT_SHIFT = 3;
+// From this kp, lock also needs the window before the judged one to qualify.
+localparam [3:0] BS_KP_TWO_WINDOWS = 4'd4;
 // No lock from a window that ends within the first 32 transitions after an acquisition restart.
 localparam integer BS_SINCE_W = 6;
 localparam [BS_SINCE_W-1:0] BS_PULLIN_TRANSITIONS = 6'd32;

@@ -45,6 +45,7 @@ module bs_lock (
   reg  [    BS_WIN_W-1:0] lk_mid_q;
   reg  [BS_ERR_SUM_W-1:0] lk_err_sum_q;
   reg                     lk_win_done_q;
+  reg                     lk_prev_ok_q;
   reg  [    BS_WIN_W-1:0] lk_win_inphase_q;
   reg  [    BS_WIN_W-1:0] lk_win_boundary_q;
   reg  [    BS_WIN_W-1:0] lk_win_mid_q;
@@ -65,7 +66,8 @@ module bs_lock (
   wire [BS_ERR_SUM_W-1:0] lk_neg_limit_c;
   wire                    lk_sum_low_c;
   wire                    lk_sum_high_c;
-  reg  [             1:0] lk_mean_shift_c;
+  wire                    lk_qualify_c;
+  wire                    lk_two_windows_c;
   wire                    lk_last_c;
   wire [    BS_WIN_W-1:0] lk_always_c;
   wire [    BS_WIN_W-1:0] lk_other_c;
@@ -121,25 +123,18 @@ module bs_lock (
   // lags the line by d holds it through the proportional term, with a standing
   // phase error of d / (D Kp) that a lucky window's in-phase count can hide;
   // declared locked, it goes on pulling and can slip half a bit. So the
-  // window's mean proportional step, Kp times its mean error, must be small:
-  // the error sum within W x 16 x 2^(kp-3) for the NRZ codes and half that for
-  // Bi-phase, a mean error of 1/16 and 1/64 bit at kp 3. Bi-phase is held
-  // tighter because its fold lies 1/4 bit away: the rated jitter and a clock
-  // of rounding at 16 clocks a bit leave 1/16 bit for the standing error and
-  // the pull that follows it, where NRZ has 1/4 bit. Below kp 3 the limit of
-  // kp 3 stands, as the jitter's own scatter of the mean allows no less; from
-  // kp 6 the NRZ limit refuses only a window whose every sample is the least.
-  // At most 2048 x 8: the sum and the limit fit 16 bits.
-  always @* begin
-    case (cf_kp_shift)
-      4'd0, 4'd1, 4'd2, 4'd3: lk_mean_shift_c = 2'd0;
-      4'd4:                   lk_mean_shift_c = 2'd1;
-      4'd5:                   lk_mean_shift_c = 2'd2;
-      default:                lk_mean_shift_c = 2'd3;
-    endcase
-  end
+  // window's mean error must be small: the error sum within W x 16 for the NRZ
+  // codes and half that for Bi-phase, a mean error of 1/16 and 1/64 bit, what
+  // the margin leaves beside the rated jitter and a clock of rounding (Bi-phase
+  // is held tighter because its fold lies 1/4 bit away, NRZ's 1/2). The bound is
+  // on the standing error, so it is the same at every kp of the recommended
+  // range. From kp 6, above it, the jitter-driven wander of the frequency term
+  // alone gives standing errors beyond it, and the limit is 8 times wider so
+  // that such a loop locks at all. At most 2048 x 8: the sum and limit fit 16 bits.
   assign lk_mean_base_c = cf_biphase ? BS_MEAN_LIMIT_BIPH : BS_MEAN_LIMIT_NRZ;
-  assign lk_mean_limit_c = (lk_mean_base_c << cf_lock_window) << lk_mean_shift_c;
+  assign lk_mean_limit_c = (cf_kp_shift >= BS_KP_WIDE_LIMIT) ?
+      ((lk_mean_base_c << cf_lock_window) << BS_WIDE_LIMIT_SHIFT) :
+      (lk_mean_base_c << cf_lock_window);
   assign lk_neg_limit_c = ~lk_mean_limit_c + 16'd1;
   assign lk_sum_low_c = $signed(lk_win_err_sum_q) < $signed(lk_mean_limit_c);
   assign lk_sum_high_c = $signed(lk_win_err_sum_q) > $signed(lk_neg_limit_c);
@@ -150,7 +145,14 @@ module bs_lock (
   // look settled while the frequency term is still far from the line's rate,
   // so it never gives lock.
   assign lk_pulled_in_c = (lk_since_q > BS_PULLIN_TRANSITIONS);
-  assign lk_good_c = lk_pulled_in_c & lk_settled_c & lk_mean_ok_c & lk_aligned_c;
+  // From kp 4 the span is less than two time constants, and a loop still
+  // sweeping through the line's phase can show one window whose errors ramp
+  // through zero, the count and the mean both met; the window after it carries
+  // the ramp on, off centre. So lock there also needs the window before the
+  // judged one (since the same restart, a pull-in window too) to qualify.
+  assign lk_qualify_c = lk_settled_c & lk_mean_ok_c & lk_aligned_c;
+  assign lk_two_windows_c = (cf_kp_shift >= BS_KP_TWO_WINDOWS);
+  assign lk_good_c = lk_pulled_in_c & lk_qualify_c & (lk_prev_ok_q | ~lk_two_windows_c);
   assign lk_poor_c = (lk_win_inphase_q < cf_unlock_count) | lk_misaligned_c;
 
   // Dropout: the given number of cell events with no transition between them,
@@ -182,6 +184,7 @@ module bs_lock (
       lk_mid_q          <= {BS_WIN_W{1'b0}};
       lk_err_sum_q      <= {BS_ERR_SUM_W{1'b0}};
       lk_win_done_q     <= 1'b0;
+      lk_prev_ok_q      <= 1'b0;
       lk_win_inphase_q  <= {BS_WIN_W{1'b0}};
       lk_win_boundary_q <= {BS_WIN_W{1'b0}};
       lk_win_mid_q      <= {BS_WIN_W{1'b0}};
@@ -203,6 +206,12 @@ module bs_lock (
       // Window counts; the W-th transition closes the window and is judged in
       // the next clock.
       lk_win_done_q <= lk_last_c & ~lk_restart_c;
+      // Whether the last judged window qualified, forgotten at each restart.
+      if (lk_restart_c) begin
+        lk_prev_ok_q <= 1'b0;
+      end else if (lk_judge_c) begin
+        lk_prev_ok_q <= lk_qualify_c;
+      end
       if (lk_restart_c | lk_last_c) begin
         lk_count_q    <= {BS_WIN_W{1'b0}};
         lk_inphase_q  <= {BS_WIN_W{1'b0}};

@@ -40,9 +40,9 @@ module bs_nco (
   wire                  nc_mid_c;
   wire [BS_PHASE_W-2:0] nc_centre_c;
 
-  // Phase step and frequency term are signed; the sum never goes below zero
-  // (each step is -Kp times the distance it corrects), so a carry out of 32
-  // bits is a forward wrap, the only kind there is.
+  // Phase step and frequency term are signed; on the rated line the sum never
+  // goes below zero (each step is -Kp times the distance it corrects), so a
+  // carry out of 32 bits is a forward wrap, the only kind taken.
   assign nc_total_c = {2'b00, nc_phase_q} + {2'b00, nc_step_q} +
       {{2{lf_pcorr[BS_PHASE_W-1]}}, lf_pcorr};
   assign nc_carry_c = (nc_total_c[BS_PHASE_W+1:BS_PHASE_W] == 2'b01);
