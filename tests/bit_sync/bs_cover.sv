@@ -64,11 +64,17 @@ module bs_cover (
   localparam logic [8:0] QUIET_MAX = 9'd511;
   localparam logic [63:0] HALF_TURN = 64'h0000_0000_8000_0000;
   localparam integer CFG_W = 3 + 32 + 4 + 4 + 2 + 8 + 8 + 8;
-  // Lock's limit on a window's error sum, L = 16 W 2^s error-sample units for the NRZ codes and
-  // RNRZ-L, 8 W 2^s for Bi-phase (the detector's half range is 128), s from kp: 0 up to kp 3, 1 at
-  // kp 4, 2 at kp 5, 3 from kp 6; the upper quarter of the range it allows starts at 3L/4.
+  // Lock's limit on a window's error sum, L = 16 W error-sample units for the NRZ codes and
+  // RNRZ-L, 8 W for Bi-phase (the detector's half range is 128), up to kp 5; 8 times that from kp
+  // 6. The upper quarter of the range it allows starts at 3L/4.
   localparam integer MEAN_LIMIT_PER_TR_NRZ = 16;
   localparam integer MEAN_LIMIT_PER_TR_BIPHASE = 8;
+  localparam logic [3:0] KP_WIDE_LIMIT = 4'd6;
+  localparam logic [1:0] WIDE_LIMIT_SHIFT = 2'd3;
+  // From kp 4 lock also needs the window judged before, since the same restart, to qualify; the
+  // points on that rule take kp 4 and 5, the recommended gains where it applies.
+  localparam logic [3:0] KP_TWO_WINDOWS = 4'd4;
+  localparam logic [3:0] KP_RECOMMENDED_MAX = 4'd5;
   // The pull-in span: the first 32 transitions counted after an acquisition restart.
   localparam logic [5:0] PULLIN_TRANSITIONS = 6'd32;
 
@@ -89,11 +95,14 @@ module bs_cover (
   logic             cv_pullin;  // it ends within the pull-in span: a pull-in window
   logic             cv_acq_judge;  // a Bi-phase window judged while acquiring
   logic             cv_settled;  // the judged window has the in-phase count for lock
-  logic [      1:0] cv_mean_shift;  // s of the limit L, from the sampled kp
+  logic [      1:0] cv_mean_shift;  // log2 of the limit's widening, from the sampled kp
   logic             cv_mean_ok;  // the judged window's error sum strictly within -L..L
   logic             cv_mean_near;  // the judged window's error sum of magnitude 3L/4 or more
   logic             cv_mean_wide;  // ... of magnitude L at kp 3 or more: outside that limit
   logic             cv_half_ok;  // NRZ, or the judged Bi-phase window's half proven
+  logic             cv_qualify;  // the judged window qualifies: in-phase count, sum, half
+  logic             cv_pair_kp;  // the sampled kp is 4 or 5: lock takes two windows
+  logic             cv_pair_met;  // kp below 4, or the window judged before qualified
   logic             cv_off;  // the judged window's lead at most -W/4
   logic             cv_count_event;  // the dropout's counted event: a wrap for Bi-phase-L, else mid
   logic [CFG_W-1:0] cv_cfg_q;  // the ports at the last sampling edge
@@ -127,6 +136,9 @@ module bs_cover (
   logic             cv_poor_judge_q;  // in lock, a window judged below the unlock count
   logic             cv_change_in_lock_q;  // a port changed while locked, over a cell end
   logic [      5:0] cv_since_q;  // transitions counted since the last sampling edge, up to 33
+  logic             cv_prev_seen_q;  // a window judged since the last sampling edge
+  logic             cv_prev_ok_q;  // ... and the last one judged qualified
+  logic             cv_prev_pullin_q;  // ... and the last one judged was a pull-in window
   // Lock's error sum: each transition's error sample, summed over the window as the lock detector
   // counts it (cleared at each sampling edge and window end).
   byte              cv_err_sample;  // this clock's phase read as a transition's error sample
@@ -143,7 +155,10 @@ module bs_cover (
   logic             cv_pullin_q;  // ... a pull-in window with the rest for lock
   logic             cv_pullin_flip_q;  // ... a pull-in window half a bit off, enough in phase
   logic             cv_near_q;  // ... a sum within but of magnitude 3L/4 or more
-  logic             cv_kp_wide_q;  // ... at kp 4 or more, a sum within L, not within L at kp 3
+  logic             cv_kp_wide_q;  // ... at kp 6 or more, a sum within L, not within L at kp 3
+  logic             cv_two_q;  // ... at kp 4 or 5, a window for lock after one that qualified
+  logic             cv_first_of_two_q;  // ... one qualifying past the span after one that did not
+  logic             cv_pair_pullin_q;  // ... the first window for lock, after a qualifying pull-in
   // Bi-phase bit decision: each half cell's sum over its counted band (bits 30 and 29 of the phase
   // at the middle of the clock differ) and over every sample, and whether a sample outside the
   // band was high or low.
@@ -221,10 +236,9 @@ module bs_cover (
   assign cv_pullin = cv_since_q <= PULLIN_TRANSITIONS;
   assign cv_settled = lk_win_inphase_q >= cf_lock_count;
   // Lock, beside the in-phase count and for Bi-phase the half proven, needs the window's error sum
-  // strictly within -L..L: the loop on the line's rate, its mean proportional step within 1/64
-  // (NRZ) or 1/128 (Bi-phase) of the detector's half range. The flip does not read the sum.
-  assign cv_mean_shift = (cf_kp_shift <= 4'd3) ? 2'd0 : (cf_kp_shift == 4'd4) ? 2'd1 :
-      (cf_kp_shift == 4'd5) ? 2'd2 : 2'd3;
+  // strictly within -L..L: the loop on the line's rate, its mean error within 1/16 bit (NRZ) or
+  // 1/64 bit (Bi-phase) up to kp 5, 8 times that from kp 6. The flip does not read the sum.
+  assign cv_mean_shift = (cf_kp_shift >= KP_WIDE_LIMIT) ? WIDE_LIMIT_SHIFT : 2'd0;
   assign cv_mean_per_tr = cf_biphase ? MEAN_LIMIT_PER_TR_BIPHASE : MEAN_LIMIT_PER_TR_NRZ;
   assign cv_mean_kp3_limit = cv_mean_per_tr * $signed({23'd0, cv_window});
   assign cv_mean_limit = cv_mean_kp3_limit <<< cv_mean_shift;
@@ -234,6 +248,13 @@ module bs_cover (
   assign cv_mean_near = cv_win_err_q >= cv_mean_near_limit || cv_win_err_q <= -cv_mean_near_limit;
   assign cv_mean_wide = cv_win_err_q >= cv_mean_kp3_limit || cv_win_err_q <= -cv_mean_kp3_limit;
   assign cv_half_ok = !cf_biphase || cv_proven;
+  // A window qualifies with the in-phase count, the sum within -L..L and the half proven; from kp
+  // 4 lock also needs the window judged before it since the restart to have qualified (none
+  // before the first). The refusals for the half, the mean and the pull-in span take only windows
+  // where that is met, so that the condition they name alone refuses.
+  assign cv_qualify = cv_settled && cv_mean_ok && cv_half_ok;
+  assign cv_pair_kp = cf_kp_shift >= KP_TWO_WINDOWS && cf_kp_shift <= KP_RECOMMENDED_MAX;
+  assign cv_pair_met = cf_kp_shift < KP_TWO_WINDOWS || cv_prev_ok_q;
   // The error sample: the phase's top 8 bits with the detector's half range at 128, bits 31 to 24
   // for the NRZ codes and RNRZ-L (+-1/2 bit), 30 to 23 for Bi-phase (the fold, +-1/4 bit), read
   // with the code in force in the li_edge clock.
@@ -308,8 +329,14 @@ module bs_cover (
       cv_pullin_q         <= 1'b0;
       cv_pullin_flip_q    <= 1'b0;
       cv_since_q          <= '0;
+      cv_prev_seen_q      <= 1'b0;
+      cv_prev_ok_q        <= 1'b0;
+      cv_prev_pullin_q    <= 1'b0;
       cv_near_q           <= 1'b0;
       cv_kp_wide_q        <= 1'b0;
+      cv_two_q            <= 1'b0;
+      cv_first_of_two_q   <= 1'b0;
+      cv_pair_pullin_q    <= 1'b0;
       cv_band_q           <= '0;
       cv_full_q           <= '0;
       cv_out_high_q       <= 1'b0;
@@ -361,13 +388,14 @@ module bs_cover (
       // The flip, like lock, reads the classes only from a window with the in-phase count for
       // lock; lock also needs the error sum within -L..L and a window past the pull-in span, so
       // the points on lock take only such windows, where the half alone decides.
-      cv_unproven_q <= cv_acq_judge && cv_unproven && cv_settled && cv_mean_ok && !cv_pullin;
+      cv_unproven_q <= cv_acq_judge && cv_unproven && cv_settled && cv_mean_ok && !cv_pullin &&
+          cv_pair_met;
       cv_proven_q <= cv_acq_judge && cv_always == cv_other + cv_margin && cv_margin >= cv_bound &&
           cv_settled && cv_mean_ok && !cv_pullin;
       cv_bound_q <= cv_acq_judge && cv_always == cv_other + cv_bound && cv_bound > cv_margin &&
           cv_settled && cv_mean_ok && !cv_pullin;
       cv_short_q <= cv_acq_judge && cv_always >= cv_other + cv_margin && !cv_proven &&
-          cv_settled && cv_mean_ok && !cv_pullin;
+          cv_settled && cv_mean_ok && !cv_pullin && cv_pair_met;
       cv_off_q <= cv_acq_judge && cv_other == cv_always + cv_margin && cv_margin >= cv_bound &&
           cv_settled;
       cv_off_short_q <= cv_acq_judge && cv_off && !cv_off_bound && cv_settled;
@@ -392,19 +420,40 @@ module bs_cover (
       // While acquiring: a window with the in-phase count (and for Bi-phase the half proven) whose
       // sum lies outside -L..L; a Bi-phase window half a bit off with the in-phase count whose sum
       // lies outside; a pull-in window with all else for lock, and half a bit off; a sum in the
-      // upper quarter of the range allowed; at kp 4 or more a sum allowed that the limit at kp 3
-      // would refuse.
+      // upper quarter of the range allowed; at kp 6 or more a sum allowed that the limit at kp 3
+      // would refuse. A refusal is taken only where the window before met the two-window rule.
       cv_refused_q <= cv_judge && !stat_lock && cv_settled && cv_half_ok && !cv_mean_ok &&
-          !cv_pullin;
+          !cv_pullin && cv_pair_met;
       cv_flip_wide_q <= cv_acq_judge && cv_off_bound && cv_settled && !cv_mean_ok;
-      cv_pullin_q <= cv_judge && !stat_lock && cv_settled && cv_half_ok && cv_mean_ok && cv_pullin;
+      cv_pullin_q <= cv_judge && !stat_lock && cv_settled && cv_half_ok && cv_mean_ok && cv_pullin &&
+          cv_pair_met;
       cv_pullin_flip_q <= cv_acq_judge && cv_off_bound && cv_settled && cv_pullin;
       if (lk_restart) cv_since_q <= '0;
       else if (cv_tr_q && cv_since_q <= PULLIN_TRANSITIONS) cv_since_q <= cv_since_q + 6'd1;
       cv_near_q <= cv_judge && !stat_lock && cv_mean_ok && cv_mean_near;
-      cv_kp_wide_q <= cv_judge && !stat_lock && cv_mean_ok && cv_mean_wide && cf_kp_shift >= 4'd4;
+      cv_kp_wide_q <= cv_judge && !stat_lock && cv_mean_ok && cv_mean_wide &&
+          cf_kp_shift >= KP_WIDE_LIMIT;
+      // Two windows, at kp 4 and 5: a qualifying window past the span after a qualifying one; one
+      // after a window that did not qualify; the first past the span after a qualifying pull-in
+      // window.
+      cv_two_q <= cv_judge && !stat_lock && cv_pair_kp && cv_qualify && !cv_pullin && cv_prev_ok_q;
+      cv_first_of_two_q <= cv_judge && !stat_lock && cv_pair_kp && cv_qualify && !cv_pullin &&
+          cv_prev_seen_q && !cv_prev_ok_q;
+      cv_pair_pullin_q <= cv_judge && !stat_lock && cv_pair_kp && cv_qualify && !cv_pullin &&
+          cv_prev_ok_q && cv_prev_pullin_q;
+      // The window judged before, in either state, since the last sampling edge (which judges
+      // none).
+      if (lk_restart) begin
+        cv_prev_seen_q   <= 1'b0;
+        cv_prev_ok_q     <= 1'b0;
+        cv_prev_pullin_q <= 1'b0;
+      end else if (cv_judge) begin
+        cv_prev_seen_q   <= 1'b1;
+        cv_prev_ok_q     <= cv_qualify;
+        cv_prev_pullin_q <= cv_pullin;
+      end
       // Half cells of the bit decision; the decision at a wrap, in lock over both halves it weighs.
-      cv_excluded_q <= 1'b0;
+      cv_excluded_q     <= 1'b0;
       cv_band_decides_q <= 1'b0;
       if (nc_wrap && cf_biphase && stat_lock && cv_h1_lock_q && cv_b_lock) begin
         cv_excluded_q <= (cv_decide ? cv_h1_low_q : cv_h1_high_q) ||
@@ -612,10 +661,25 @@ module bs_cover (
   cp_lock_mean_near_limit :
   cover property (@(posedge clk) rs_rst_n && cv_near_q && stat_lock);
 
-  // Cover point: lock at kp 4 or more from a window whose error sum is beyond the limit at kp 3
-  // (16W NRZ, 8W Bi-phase) and within the kp's own.
+  // Cover point: lock at kp 6 or more from a window whose error sum is beyond the limit up to kp
+  // 5 (16W NRZ, 8W Bi-phase) and within the wider one.
   cp_lock_mean_kp_scaled :
   cover property (@(posedge clk) rs_rst_n && cv_kp_wide_q && stat_lock);
+
+  // Cover point: at kp 4 or 5, lock from a window past the pull-in span whose predecessor since
+  // the restart qualified.
+  cp_lock_two_windows :
+  cover property (@(posedge clk) rs_rst_n && cv_two_q && stat_lock);
+
+  // Cover point: at kp 4 or 5, a qualifying window past the pull-in span after a judged window
+  // that did not qualify: no lock (and no dropout found there).
+  cp_lock_refused_first_of_two :
+  cover property (@(posedge clk) rs_rst_n && cv_first_of_two_q && !stat_lock && !lk_restart);
+
+  // Cover point: at kp 4 or 5, lock from the first window past the pull-in span, its predecessor
+  // a pull-in window that qualified.
+  cp_lock_after_pull_in_pair :
+  cover property (@(posedge clk) rs_rst_n && cv_pair_pullin_q && stat_lock);
 
   // Cover point: in lock, a Bi-phase decision whose half cells held a sample outside the counted
   // band on the level opposite to the one decided for that half: the band kept a wrong sample out.

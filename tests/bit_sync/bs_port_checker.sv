@@ -245,6 +245,12 @@ module bs_port_checker (
   int                ck_win_ordinal;
   logic              ck_pullin;
   logic              ck_settled;
+  // The judged window qualifies (in-phase count, mean within the limit, for Bi-phase the half
+  // proven); whether the window judged before it since the same acquisition restart did, 0 when
+  // none has been judged; from kp 4 lock needs both.
+  logic              ck_qualify;
+  logic              ck_prev_ok;
+  logic              ck_two_windows;
   logic              ck_good;
   logic              ck_misaligned;
   logic              ck_poor;
@@ -261,6 +267,7 @@ module bs_port_checker (
   int                ck_err_sum;
   int                ck_win_err_sum;
   int                ck_kp;
+  // log2 of the factor that widens the limit from kp 6: 0 up to kp 5, 3 from kp 6.
   int                ck_mean_scale;
   int                ck_mean_limit;
   logic              ck_mean_ok;
@@ -280,12 +287,12 @@ module bs_port_checker (
     ck_err_phase = cf_biphase ? longint'($signed(nc_phase[30:0])) : longint'($signed(nc_phase));
     ck_err_half_range = cf_biphase ? 64'sd1 <<< 30 : 64'sd1 <<< 31;
     ck_err_now = floor_div(ck_err_phase * 128, ck_err_half_range);
-    // Lock needs the window's mean proportional step, Kp x mean(e), strictly within 1/64 (NRZ
-    // codes, RNRZ-L) or 1/128 (Bi-phase, whose fold lies 1/4 bit away) of the half range: at kp 3
-    // a mean sample within 16 or 8 of 128, the sum of W samples within 16W or 8W either side,
-    // doubled per kp above 3. Below kp 3 the kp-3 limit stands; the doubling stops at kp 6.
+    // Lock needs the window's mean error strictly within 1/16 bit (NRZ codes, RNRZ-L) or 1/64 bit
+    // (Bi-phase, whose fold lies 1/4 bit away): a mean sample within 16 or 8 of 128, the sum of W
+    // samples within 16W or 8W either side, at every kp up to 5; from kp 6, above the recommended
+    // gains, 8 times that (128W and 64W).
     ck_kp = (cf_kp_shift == 4'd0) ? 1 : int'(cf_kp_shift);
-    ck_mean_scale = (ck_kp <= 3) ? 0 : (ck_kp >= 6) ? 3 : ck_kp - 3;
+    ck_mean_scale = (ck_kp >= 6) ? 3 : 0;
     ck_mean_limit = ((cf_biphase ? 8 : 16) * (16 << cf_lock_window)) << ck_mean_scale;
     ck_mean_ok = ck_win_err_sum > -ck_mean_limit && ck_win_err_sum < ck_mean_limit;
     // The sampling edges: restart high, the first edge after the release, the edge after a loss
@@ -314,10 +321,15 @@ module bs_port_checker (
     // the loop pulls in, transitions near the quarter-bit border are classed either way); the
     // error sum plays no part in the flip.
     ck_settled = ck_win_inphase >= cf_lock_count;
-    // Lock also needs the mean error near zero and a window past the pull-in span: a loop whose
-    // frequency term still trails the line holds a standing phase error, or is still in its
-    // pull-in transient, that a lucky in-phase count can hide. Neither is used in LOCKED.
-    ck_good = ck_settled && ck_mean_ok && !ck_pullin && (!cf_biphase || ck_proven);
+    // A window qualifies with the in-phase count, the mean error near zero and, for Bi-phase, the
+    // half proven: a loop whose frequency term still trails the line holds a standing phase error
+    // that a lucky in-phase count can hide. Lock needs a qualifying window past the pull-in span
+    // and, from kp 4, where the span is less than two time constants, the window judged before it
+    // since the same restart qualifying too (a pull-in window may): a loop still sweeping through
+    // the line's phase can ramp one window's errors through zero, not two. None is used in LOCKED.
+    ck_qualify = ck_settled && ck_mean_ok && (!cf_biphase || ck_proven);
+    ck_two_windows = ck_kp >= 4;
+    ck_good = ck_qualify && !ck_pullin && (!ck_two_windows || ck_prev_ok);
     ck_misaligned = cf_biphase && ck_lead <= -ck_margin && -int'(ck_lead) >= ck_lead_bound;
     ck_poor = ck_win_inphase < cf_unlock_count || ck_misaligned;
     // Dropout: D counted events with no transition between them. The counted event lies half a
@@ -354,6 +366,7 @@ module bs_port_checker (
       ck_win_err_sum  <= 0;
       ck_since        <= 0;
       ck_win_ordinal  <= 0;
+      ck_prev_ok      <= 1'b0;
     end else begin
       ck_lk_up     <= 1'b1;
       ck_event     <= ck_loss || (ck_dropout && stat_lock == ACQUIRE);
@@ -368,6 +381,10 @@ module bs_port_checker (
       if (ck_acq_restart) ck_since <= 0;
       else if (lf_tr_valid && ck_since < SINCE_HOLD) ck_since <= ck_since + 1;
       if (ck_last) ck_win_ordinal <= ck_since + 1;
+      // Every judged window, in either state, becomes the one before the next; a sampling edge
+      // judges none and leaves none before the first window after it.
+      if (ck_acq_restart) ck_prev_ok <= 1'b0;
+      else if (ck_judge) ck_prev_ok <= ck_qualify;
       if (ck_acq_restart || ck_last) begin
         ck_seen     <= 8'd0;
         ck_inphase  <= 8'd0;
@@ -395,8 +412,8 @@ module bs_port_checker (
   a_sampling_edge :
   assert property (@(posedge clk) disable iff (!rs_rst_n) lk_restart == ck_acq_restart);
   // ACQUIRE to LOCKED only at a judged window past the pull-in span with the lock count, the error
-  // sum within its limit (and the half proven); LOCKED to ACQUIRE at a restart, a poor window or a
-  // dropout.
+  // sum within its limit (and the half proven), from kp 4 after a window that qualified too;
+  // LOCKED to ACQUIRE at a restart, a poor window or a dropout.
   a_lock_state :
   assert property (@(posedge clk) disable iff (!rs_rst_n) stat_lock == ck_state);
   // Each lock on its own: from a judged window, never a pull-in window (at most 32 transitions
@@ -420,6 +437,31 @@ module bs_port_checker (
   ) == ACQUIRE && stat_lock == LOCKED |-> $past(
       ck_mean_ok
   ));
+  // From kp 4 a lock comes only from a window whose predecessor since the same restart qualified,
+  // so never from the first window after a restart.
+  a_lock_two_windows :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      stat_lock
+  ) == ACQUIRE && stat_lock == LOCKED && $past(
+      ck_two_windows
+  ) |-> $past(
+      ck_prev_ok
+  ));
+  // The lock harness's boundary properties: a window whose error sum is exactly L or -L, or one
+  // judged with exactly 32 transitions counted since the restart, gives no lock; from kp 6 no NRZ
+  // window reaches L - 1 (W samples of at most 127 against 128 W).
+  a_no_lock_at_limit :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      ck_judge && stat_lock == ACQUIRE &&
+          (ck_win_err_sum == ck_mean_limit || ck_win_err_sum == -ck_mean_limit)
+  ) |-> stat_lock == ACQUIRE);
+  a_no_lock_at_span_end :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
+      ck_judge && stat_lock == ACQUIRE && ck_win_ordinal == PULLIN_TRANSITIONS
+  ) |-> stat_lock == ACQUIRE);
+  a_nrz_kp6_below_limit :
+  assert property (@(posedge clk) disable iff (!rs_rst_n)
+      ck_judge && !cf_biphase && ck_kp >= 6 |-> ck_win_err_sum < ck_mean_limit - 1);
   a_lock_half_proven :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_lk_up && $past(
       stat_lock
