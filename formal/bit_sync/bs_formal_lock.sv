@@ -1,9 +1,9 @@
-// bs_formal_lock.sv: formal harness for bs_lock from reset, every input free: the classed
-// transitions and their error samples, the cell events and the sampled configuration, changed only
-// after a sampling edge (bs_formal_config proves that). Keeps its own windows, error sums, lead and
-// dropout count, with the out-of-phase bound of the half-bit lead and the pull-in span, from the
-// specification ("Lock detection", "Bi-phase half-bit ambiguity") and checks the lock state, the
-// sampling edges, the flip and the losses.
+// bs_formal_lock.sv: formal harness for bs_lock from reset, every input free (the configuration
+// changes only after a sampling edge, as bs_formal_config proves). Keeps its own windows, error
+// sums, leads, transition and dropout counts from the specification ("Lock detection", "Bi-phase
+// half-bit ambiguity"); checks the lock state, the sampling edges, the flip and the losses, and
+// the lock rule at its exact boundaries: the mean limit, the pull-in span, the margin and bound,
+// and from kp 4 the window judged before.
 module bs_formal_lock (
     input wire       clk,
     input wire       rst_n,
@@ -26,10 +26,16 @@ module bs_formal_lock (
 
   // The specification's pull-in span, in transitions after an acquisition restart.
   localparam [10:0] FV_PULLIN_SPAN = 11'd32;
-  // The specification's mean limit per transition of the window at kp 3, in sample units: 16 for
-  // the NRZ codes and RNRZ-L, 8 for Bi-phase, whose fold lies 1/4 bit away.
-  localparam [4:0] FV_MEAN_PER_TR_NRZ = 5'd16;
-  localparam [4:0] FV_MEAN_PER_TR_BIPH = 5'd8;
+  // The specification's mean limit per transition of the window, in sample units, from its table:
+  // up to kp 5, 16 for the NRZ codes and RNRZ-L and 8 for Bi-phase, whose fold lies 1/4 bit away;
+  // from kp 6, 8 times that.
+  localparam [7:0] FV_MEAN_PER_TR_NRZ = 8'd16;
+  localparam [7:0] FV_MEAN_PER_TR_BIPH = 8'd8;
+  localparam [7:0] FV_MEAN_PER_TR_NRZ_WIDE = 8'd128;
+  localparam [7:0] FV_MEAN_PER_TR_BIPH_WIDE = 8'd64;
+  localparam [3:0] FV_KP_WIDE = 4'd6;
+  // From this kp, lock also needs the window judged before, since the same restart, to qualify.
+  localparam [3:0] FV_KP_TWO_WINDOWS = 4'd4;
 
   wire        lk_restart;
   wire        lk_flip;
@@ -97,6 +103,18 @@ module bs_formal_lock (
   reg                fv_lock_prev_q;
   reg                fv_restart_prev_q;
   reg         [15:0] fv_losses_prev_q;
+  // Transitions counted since the last sampling edge, as the windows count them, held at 64: the
+  // span's boundary needs no more.
+  reg         [ 6:0] fv_counted_q;
+  // The last edge judged an acquiring window whose error sum is exactly L or -L; one judged with
+  // exactly 32 transitions counted since the sampling edge.
+  reg                fv_at_limit_q;
+  reg                fv_span_end_q;
+  // Whether the window judged last since the sampling edge qualified (none judged: 0).
+  reg                fv_prev_ok_q;
+  // The last edge judged a window that needed no predecessor (kp below 4) or whose predecessor
+  // since the restart qualified.
+  reg                fv_pair_judged_q;
 
   wire               fv_restart;
   wire        [ 7:0] fv_window;
@@ -117,9 +135,6 @@ module bs_formal_lock (
   wire               fv_unproven;
   wire signed [17:0] fv_err_sample;
   wire signed [17:0] fv_err_sum_next;
-  wire        [ 1:0] fv_mean_shift;
-  wire        [ 4:0] fv_mean_per_tr;
-  wire        [17:0] fv_mean_base;
   wire signed [17:0] fv_mean_limit;
   wire signed [17:0] fv_err_floor;
   wire signed [17:0] fv_err_ceiling;
@@ -127,6 +142,9 @@ module bs_formal_lock (
   wire signed [17:0] fv_win_err_ceiling;
   wire               fv_count_met;
   wire               fv_mean_ok;
+  wire               fv_qualify;
+  wire               fv_two_windows;
+  wire               fv_pair_ok;
   wire               fv_good;
   wire               fv_poor;
   wire               fv_settled;
@@ -136,14 +154,16 @@ module bs_formal_lock (
   wire               fv_dropout;
   wire               fv_loss;
   wire               fv_state_next;
+  reg         [ 7:0] fv_table_per_tr;
+  wire               fv_at_limit;
 
   // The sampling edges: restart high, the first edge after the release, and the edge after a loss
   // or a dropout while acquiring ("Lock detection": the edge after the one that finds it).
-  assign fv_restart = restart || !fv_up_q || fv_event_q;
-  assign fv_window = 8'd16 << cf_lock_window;
+  assign fv_restart      = restart || !fv_up_q || fv_event_q;
+  assign fv_window       = 8'd16 << cf_lock_window;
   // A transition at a sampling edge is not counted: the restart clears the window there.
-  assign fv_last = !fv_restart && lf_tr_valid && (fv_seen_q + 8'd1 == fv_window);
-  assign fv_judge = fv_ended_q && !fv_restart;
+  assign fv_last         = !fv_restart && lf_tr_valid && (fv_seen_q + 8'd1 == fv_window);
+  assign fv_judge        = fv_ended_q && !fv_restart;
   // The class that always carries a transition: mid-cell for Bi-phase-L, the boundary for -M, -S.
   // The lead is its count less the other's; the half-bit margin is W/4. With o = W - the in-phase
   // count, a lead of at least the margin and at least 2 o + 2 proves the half, one of at most
@@ -151,41 +171,49 @@ module bs_formal_lock (
   // the half unproven (no flip, no lock, no loss). The out-of-phase bound: only an out-of-phase
   // transition is classed against the wrong half, moving the lead by 2 (a stray by 1), so data
   // that gives both halves alike keeps |lead| <= 2 o + 1.
-  assign fv_always = (cf_code == BS_CODE_BIPHL) ? fv_win_mid_q : fv_win_boundary_q;
-  assign fv_other = (cf_code == BS_CODE_BIPHL) ? fv_win_boundary_q : fv_win_mid_q;
-  assign fv_lead = $signed({3'b000, fv_always}) - $signed({3'b000, fv_other});
-  assign fv_margin = $signed({3'b000, fv_window / 8'd4});
-  assign fv_out_phase = fv_window - fv_win_inphase_q;
-  assign fv_out_bound = $signed({2'b00, fv_out_phase, 1'b0}) + 11'sd2;
-  assign fv_proven = fv_lead >= fv_margin && fv_lead >= fv_out_bound;
-  assign fv_misaligned = cf_biphase && fv_lead <= -fv_margin && -fv_lead >= fv_out_bound;
-  assign fv_unproven = cf_biphase && !fv_proven && !fv_misaligned;
+  assign fv_always       = (cf_code == BS_CODE_BIPHL) ? fv_win_mid_q : fv_win_boundary_q;
+  assign fv_other        = (cf_code == BS_CODE_BIPHL) ? fv_win_boundary_q : fv_win_mid_q;
+  assign fv_lead         = $signed({3'b000, fv_always}) - $signed({3'b000, fv_other});
+  assign fv_margin       = $signed({3'b000, fv_window / 8'd4});
+  assign fv_out_phase    = fv_window - fv_win_inphase_q;
+  assign fv_out_bound    = $signed({2'b00, fv_out_phase, 1'b0}) + 11'sd2;
+  assign fv_proven       = fv_lead >= fv_margin && fv_lead >= fv_out_bound;
+  assign fv_misaligned   = cf_biphase && fv_lead <= -fv_margin && -fv_lead >= fv_out_bound;
+  assign fv_unproven     = cf_biphase && !fv_proven && !fv_misaligned;
   // The pull-in span: the first 32 transitions after a sampling edge, counted as the windows
   // count them. A window whose W-th transition is among them, the judged window's number times W
   // being at most 32, is a pull-in window: it never gives lock (W = 16: the first two windows,
   // W = 32: the first, W >= 64: none). It may flip, and in lock the span plays no part.
-  assign fv_ended_count = {3'b000, fv_window} * {8'd0, fv_windows_q};
-  assign fv_pullin = fv_ended_count <= FV_PULLIN_SPAN;
-  // Each transition's error sample is a signed 8-bit number; the window sums them. Lock needs the
-  // window's mean proportional step, Kp times its mean error, within 1/64 (NRZ codes, RNRZ-L) or
-  // 1/128 (Bi-phase) of the detector's half range (128 sample units): a sum strictly within
-  // -L .. L, L = 16 W 2^(kp-3) or 8 W 2^(kp-3), kp taken as 3 below 3 and as 6 above 6. The
-  // family is the judging edge's, which is the window's: the configuration changes only at a
-  // sampling edge, and that clears the window.
-  assign fv_err_sample = $signed(lf_tr_err);
+  assign fv_ended_count  = {3'b000, fv_window} * {8'd0, fv_windows_q};
+  assign fv_pullin       = fv_ended_count <= FV_PULLIN_SPAN;
+  // Each transition's error sample is a signed 8-bit number; the window sums them. Its mean is
+  // within the limit when -L < sum < L, L = W times the table's figure per transition (a mean
+  // error within 1/16 bit for the NRZ codes and RNRZ-L, 1/64 bit for Bi-phase, up to kp 5). The
+  // family and kp are the judging edge's, which are the window's: the configuration changes only
+  // at a sampling edge, and that clears the window.
+  assign fv_err_sample   = $signed(lf_tr_err);
   assign fv_err_sum_next = fv_err_sum_q + fv_err_sample;
-  assign fv_mean_shift = (cf_kp_shift <= 4'd3) ? 2'd0 : (cf_kp_shift >= 4'd6) ? 2'd3 :
-      2'(cf_kp_shift - 4'd3);
-  assign fv_mean_per_tr = cf_biphase ? FV_MEAN_PER_TR_BIPH : FV_MEAN_PER_TR_NRZ;
-  assign fv_mean_base = {10'd0, fv_window} * {13'd0, fv_mean_per_tr};
-  assign fv_mean_limit = $signed(fv_mean_base) <<< fv_mean_shift;
+  always @(*) begin
+    if (cf_kp_shift >= FV_KP_WIDE) begin
+      fv_table_per_tr = cf_biphase ? FV_MEAN_PER_TR_BIPH_WIDE : FV_MEAN_PER_TR_NRZ_WIDE;
+    end else begin
+      fv_table_per_tr = cf_biphase ? FV_MEAN_PER_TR_BIPH : FV_MEAN_PER_TR_NRZ;
+    end
+  end
+  assign fv_mean_limit = $signed({10'd0, fv_window} * {10'd0, fv_table_per_tr});
   assign fv_mean_ok = fv_win_err_sum_q > -fv_mean_limit && fv_win_err_sum_q < fv_mean_limit;
+  assign fv_at_limit = fv_win_err_sum_q == fv_mean_limit || fv_win_err_sum_q == -fv_mean_limit;
   // A settled window has the in-phase count for lock: only such a window has its classes read for
-  // a flip, whatever its error sum and the pull-in span. Lock needs it settled, inside the mean
-  // limit, past the pull-in span and, for Bi-phase, with the half proven.
+  // a flip, whatever its error sum and the pull-in span. A window qualifies when it is settled,
+  // inside the mean limit and, for Bi-phase, has the half proven. Lock needs a qualifying window
+  // past the pull-in span and, from kp 4, the window judged before it since the same restart
+  // qualified too (that one may be a pull-in window; the first window has none before it).
   assign fv_count_met = fv_win_inphase_q >= cf_lock_count;
   assign fv_settled = fv_count_met;
-  assign fv_good = fv_settled && fv_mean_ok && (!cf_biphase || fv_proven) && !fv_pullin;
+  assign fv_qualify = fv_settled && fv_mean_ok && (!cf_biphase || fv_proven);
+  assign fv_two_windows = cf_kp_shift >= FV_KP_TWO_WINDOWS;
+  assign fv_pair_ok = !fv_two_windows || fv_prev_ok_q;
+  assign fv_good = fv_qualify && !fv_pullin && fv_pair_ok;
   assign fv_poor = fv_win_inphase_q < cf_unlock_count || fv_misaligned;
   // The flip: a settled acquiring window half a bit off; the error sum plays no part in it.
   assign fv_flip_due = fv_judge && stat_lock == BS_ACQUIRE && fv_misaligned && fv_settled;
@@ -262,6 +290,11 @@ module bs_formal_lock (
       fv_lock_prev_q    <= BS_ACQUIRE;
       fv_restart_prev_q <= 1'b0;
       fv_losses_prev_q  <= 16'd0;
+      fv_counted_q      <= 7'd0;
+      fv_at_limit_q     <= 1'b0;
+      fv_span_end_q     <= 1'b0;
+      fv_prev_ok_q      <= 1'b0;
+      fv_pair_judged_q  <= 1'b0;
     end else begin
       fv_up_q           <= 1'b1;
       fv_event_q        <= fv_loss || (fv_dropout && stat_lock == BS_ACQUIRE);
@@ -276,6 +309,15 @@ module bs_formal_lock (
       fv_restart_prev_q <= restart;
       fv_losses_prev_q  <= stat_lock_losses;
       fv_ended_q        <= fv_last;
+      fv_at_limit_q     <= fv_judge && stat_lock == BS_ACQUIRE && fv_at_limit;
+      fv_span_end_q     <= fv_judge && stat_lock == BS_ACQUIRE && fv_counted_q == 7'd32;
+      fv_pair_judged_q  <= fv_judge && fv_pair_ok;
+      // Each judged window, in either state, becomes the one before the next; a sampling edge
+      // forgets it (a window ended there is not judged).
+      if (fv_restart) fv_prev_ok_q <= 1'b0;
+      else if (fv_judge) fv_prev_ok_q <= fv_qualify;
+      if (fv_restart) fv_counted_q <= 7'd0;
+      else if (lf_tr_valid && fv_counted_q != 7'd64) fv_counted_q <= fv_counted_q + 7'd1;
       if (fv_restart) fv_windows_q <= 3'd0;
       else if (fv_last && fv_windows_q != 3'd7) fv_windows_q <= fv_windows_q + 3'd1;
       if (fv_restart || fv_last) begin
@@ -308,8 +350,9 @@ module bs_formal_lock (
   always @(posedge clk) begin
     if (rst_n) begin
       a_sampling_edge : assert (lk_restart == fv_restart);
-      // ACQUIRE to LOCKED only at a judged settled window inside the mean limit (with the half
-      // proven for Bi-phase); LOCKED to ACQUIRE at a restart, a poor window or a dropout.
+      // ACQUIRE to LOCKED only at a judged qualifying window past the pull-in span (from kp 4 its
+      // predecessor since the restart qualifying too); LOCKED to ACQUIRE at a restart, a poor
+      // window or a dropout.
       a_state : assert (stat_lock == fv_state_q);
       // One flip, in the clock after a settled acquiring window found the NCO half a bit off.
       a_flip : assert (lk_flip == fv_flip_q);
@@ -324,6 +367,9 @@ module bs_formal_lock (
       // Bi-phase: nor without a lead of at least W/4 and at least 2 (W - in-phase count) + 2.
       a_lock_needs_half :
       assert (!(fv_lock_prev_q == BS_ACQUIRE && stat_lock == BS_LOCKED) || fv_half_judged_q);
+      // From kp 4: nor unless the window judged before it since the same restart qualified.
+      a_lock_two_windows :
+      assert (!(fv_lock_prev_q == BS_ACQUIRE && stat_lock == BS_LOCKED) || fv_pair_judged_q);
       // A flip only after a window with a lead of at most -W/4 and at most -(2 o + 2).
       a_flip_needs_off : assert (!lk_flip || fv_off_judged_q);
       a_restart_drops_lock : assert (!fv_restart_prev_q || stat_lock == BS_ACQUIRE);
@@ -338,6 +384,14 @@ module bs_formal_lock (
               {15'd0, fv_loss_q && fv_losses_prev_q != BS_COUNT_MAX});
       a_losses_saturate :
       assert (fv_losses_prev_q != BS_COUNT_MAX || stat_lock_losses == BS_COUNT_MAX);
+      // The mean limit's own boundary, L from the table: a window whose error sum is exactly L or
+      // exactly -L is not within -L < sum < L, so it never gives lock, whatever else holds, in
+      // either family, at any kp and W (all free here).
+      a_no_lock_at_limit : assert (!fv_at_limit_q || stat_lock == BS_ACQUIRE);
+      // The pull-in span's boundary: the window judged with exactly 32 transitions counted since
+      // the restart (W = 16: the second, W = 32: the first) is a pull-in window, and never gives
+      // lock, whatever else holds.
+      a_no_lock_at_span_end : assert (!fv_span_end_q || stat_lock == BS_ACQUIRE);
     end
     // Lemmas: the window and dropout counts and the restart sources of the specification, held by
     // the design's own registers (named by hierarchy), and the counts' bounds: they make the
@@ -374,6 +428,24 @@ module bs_formal_lock (
       a_pullin_count : assert (u_lock.lk_since_q == fv_since_held);
       a_window_number : assert (!fv_ended_q || (fv_windows_q != 3'd0 && fv_seen_q == 8'd0));
       a_restart_due : assert (u_lock.lk_event_q == fv_event_q);
+      // Whether the window judged last since the restart qualified, held by the detector; and
+      // none before the first window after a restart: nothing judged yet, or the first judged now.
+      a_prev_ok : assert (u_lock.lk_prev_ok_q == fv_prev_ok_q);
+      a_prev_none :
+      assert (!(fv_windows_q == 3'd0 || (fv_windows_q == 3'd1 && fv_ended_q)) || !fv_prev_ok_q);
+      // The harness's own count of transitions since the sampling edge agrees with its windows:
+      // a window is judged with a whole number of windows counted (W = 16: 16, 32, 48, ...), so
+      // none is judged with 33 counted; the least past the span is 48 (W = 16), 64 (W = 32, 64)
+      // or 128.
+      a_counted : assert (fv_counted_q == ((fv_since >= 11'd64) ? 7'd64 : fv_since[6:0]));
+      a_judged_whole_windows :
+      assert (!fv_ended_q || fv_counted_q == 7'd64 ||
+              (fv_counted_q != 7'd0 && ({1'b0, fv_counted_q} & (fv_window - 8'd1)) == 8'd0));
+      // From kp 6 the NRZ limit is 128 W: W samples of at most 127 sum to at most 127 W, so no
+      // window reaches L - 1 and every sum but -128 W lies within the limit.
+      a_nrz_kp6_below_limit :
+      assert (!fv_ended_q || cf_biphase || cf_kp_shift < 4'd6 ||
+              fv_win_err_sum_q < fv_mean_limit - 18'sd1);
     end
     if (!rst_n) begin
       a_reset_state : assert (stat_lock == BS_ACQUIRE && stat_lock_losses == 16'd0 && !lk_flip);
@@ -406,6 +478,19 @@ module bs_formal_lock (
           fv_judge && stat_lock == BS_ACQUIRE && -fv_lead > fv_margin && -fv_lead == fv_out_bound
       ) && lk_flip);
       c_flip_pullin : cover ($past(fv_judge && stat_lock == BS_ACQUIRE && fv_pullin) && lk_flip);
+      // The half-bit margin met exactly: a settled acquiring window with a lead of exactly -W/4
+      // flips, with the out-of-phase bound below it (o = 0 at W = 16) and at it (-W/4 equal to
+      // -(2 o + 2): o = 1 at W = 16, 3 at W = 32).
+      c_flip_at_margin :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_count_met &&
+                   fv_lead == -fv_margin && -fv_lead > fv_out_bound
+      ) && lk_flip);
+      c_flip_at_margin_and_bound :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_count_met &&
+                   fv_lead == -fv_margin && -fv_lead == fv_out_bound
+      ) && lk_flip);
       // An acquiring window half a bit off, one in-phase transition short of the lock count: no
       // flip, no lock.
       c_off_unsettled_no_flip :
@@ -468,10 +553,12 @@ module bs_formal_lock (
       // The half-bit margin: a window with enough in phase, inside the mean limit and past the
       // pull-in span, with a lead just short of W/4 gives no lock; a lead of exactly W/4 gives
       // lock. A window's lead is even (its two classes add up to W), so just short is 2 short.
+      // In each refusal below the window before is no reason: below kp 4, or it qualified.
       c_half_unproven :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && fv_unproven && !fv_dropout && fv_mean_ok &&
-                   !fv_pullin && fv_win_inphase_q >= cf_lock_count && fv_lead == fv_margin - 11'sd2
+                   !fv_pullin && fv_pair_ok && fv_win_inphase_q >= cf_lock_count &&
+                   fv_lead == fv_margin - 11'sd2
       ) && stat_lock == BS_ACQUIRE);
       c_half_at_margin :
       cover ($past(
@@ -483,7 +570,7 @@ module bs_formal_lock (
       c_out_bound_no_lock :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_count_met && fv_mean_ok &&
-                   !fv_pullin && !fv_dropout && fv_lead >= fv_margin &&
+                   !fv_pullin && !fv_dropout && fv_pair_ok && fv_lead >= fv_margin &&
                    fv_lead == fv_out_bound - 11'sd2
       ) && stat_lock == BS_ACQUIRE);
       c_out_bound_keeps_lock :
@@ -504,12 +591,12 @@ module bs_formal_lock (
       c_pullin_refused_w16 :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && cf_lock_window == 2'd0 && fv_windows_q == 3'd2 &&
-                   fv_count_met && fv_mean_ok && (!cf_biphase || fv_proven) && !fv_dropout
+                   fv_qualify && fv_pair_ok && !fv_dropout
       ) && stat_lock == BS_ACQUIRE);
       c_pullin_refused_w32 :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && cf_lock_window == 2'd1 && fv_windows_q == 3'd1 &&
-                   fv_count_met && fv_mean_ok && (!cf_biphase || fv_proven) && !fv_dropout
+                   fv_qualify && fv_pair_ok && !fv_dropout
       ) && stat_lock == BS_ACQUIRE);
       c_lock_after_span_w16 :
       cover ($past(
@@ -542,15 +629,16 @@ module bs_formal_lock (
           fv_dropout && cf_code == BS_CODE_BIPHL && !nc_mid && stat_lock == BS_LOCKED &&
                    cf_dropout_bits >= 9'd2 && fv_mid_between_q
       ) && stat_lock == BS_ACQUIRE);
-      // The mean limit, exclusive, per family and scaled with kp: an acquiring window past the
-      // pull-in span with the in-phase count (and, Bi-phase, the half proven) whose sum is
-      // exactly L (NRZ, kp 5: L = 64 W) or -L (Bi-phase, kp 3 or below: L = 8 W) gives no lock;
-      // one at L - 1 (kp 3 or below: L = 16 W NRZ, 8 W Bi-phase) or -L + 1 (kp 4: L = 32 W NRZ,
-      // 16 W Bi-phase) gives lock, in each family.
+      // The mean limit, exclusive, per family: an acquiring window past the pull-in span with the
+      // in-phase count (and, Bi-phase, the half proven) whose sum is exactly L (NRZ, kp 5: L =
+      // 16 W, the window before qualifying) or -L (Bi-phase, kp 3 or below: L = 8 W) gives no
+      // lock; one at L - 1 (kp 3 or below: L = 16 W NRZ, 8 W Bi-phase) or -L + 1 (kp 4: the
+      // same L, the window before qualifying too) gives lock, in each family.
       c_mean_refused_nrz :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && fv_count_met && !fv_dropout &&
-                   !fv_pullin && cf_kp_shift == 4'd5 && fv_win_err_sum_q == fv_mean_limit
+                   !fv_pullin && fv_prev_ok_q && cf_kp_shift == 4'd5 &&
+                   fv_win_err_sum_q == fv_mean_limit
       ) && stat_lock == BS_ACQUIRE);
       c_mean_refused_biphase :
       cover ($past(
@@ -580,18 +668,138 @@ module bs_formal_lock (
       ) && stat_lock == BS_LOCKED);
       // From kp 6 on the NRZ limit is 128 W: only a window of samples all -128 (every error at
       // -1/2 bit) reaches -L, and is refused. The Bi-phase limit, 64 W, still binds: a window
-      // whose sum is -64 W, its samples not all -128, is refused.
+      // whose sum is -64 W, its samples not all -128, is refused. In both the window before
+      // qualified.
       c_mean_refused_kp6 :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && fv_count_met && !fv_dropout &&
-                   !fv_pullin && cf_kp_shift >= 4'd6 && fv_win_err_sum_q == -fv_mean_limit
+                   !fv_pullin && fv_prev_ok_q && cf_kp_shift >= 4'd6 &&
+                   fv_win_err_sum_q == -fv_mean_limit
       ) && stat_lock == BS_ACQUIRE);
+      // The mean limit at kp 3, 4, 5 and 6 in each family, L from the table (16 W NRZ, 8 W
+      // Bi-phase up to kp 5; 128 W and 64 W from kp 6): a window at L - 1 and one at -(L - 1)
+      // give lock, from kp 4 after a window before it that qualified (the points above hold kp 3
+      // and below at L - 1 and kp 4 at -(L - 1)). NRZ at kp 6 has no window at L - 1
+      // (a_nrz_kp6_below_limit): its highest sum, 127 W, every sample 127, gives lock.
+      c_lock_mean_high_nrz_kp4 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd4 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_high_nrz_kp5 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd5 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_ceiling_nrz_kp6 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd6 &&
+                   fv_win_err_sum_q == fv_win_err_ceiling
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_high_biphase_kp4 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd4 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_high_biphase_kp5 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd5 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_high_biphase_kp6 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd6 &&
+                   fv_win_err_sum_q == fv_mean_limit - 18'sd1
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_nrz_kp3 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd3 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_nrz_kp5 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd5 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_nrz_kp6 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && !cf_biphase && cf_kp_shift == 4'd6 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_biphase_kp3 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd3 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_biphase_kp5 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd5 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      c_lock_mean_low_biphase_kp6 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && cf_kp_shift == 4'd6 &&
+                   fv_win_err_sum_q == 18'sd1 - fv_mean_limit
+      ) && stat_lock == BS_LOCKED);
+      // In lock, the half-bit margin against the out-of-phase bound: a window with the unlock
+      // count and a lead of exactly -W/4, short of -(2 o + 2), keeps lock; one whose lead is
+      // exactly -W/4 and -(2 o + 2) both, or exactly -(2 o + 2) beyond -W/4, is half a bit off
+      // and loses it, counted.
+      c_keeps_lock_at_margin :
+      cover ($past(
+          fv_judge && stat_lock == BS_LOCKED && cf_biphase && !fv_dropout &&
+                   fv_win_inphase_q >= cf_unlock_count && fv_lead == -fv_margin &&
+                   -fv_lead < fv_out_bound
+      ) && stat_lock == BS_LOCKED);
+      c_loss_at_margin_and_bound :
+      cover ($past(
+          fv_judge && stat_lock == BS_LOCKED && cf_biphase && !fv_dropout &&
+                   fv_win_inphase_q >= cf_unlock_count && fv_lead == -fv_margin &&
+                   -fv_lead == fv_out_bound
+      ) && stat_lock == BS_ACQUIRE && stat_lock_losses != fv_losses_prev_q);
+      c_loss_at_out_bound :
+      cover ($past(
+          fv_judge && stat_lock == BS_LOCKED && cf_biphase && !fv_dropout &&
+                   fv_win_inphase_q >= cf_unlock_count && -fv_lead > fv_margin &&
+                   -fv_lead == fv_out_bound
+      ) && stat_lock == BS_ACQUIRE && stat_lock_losses != fv_losses_prev_q);
       c_mean_refused_kp6_biphase :
       cover ($past(
           fv_judge && stat_lock == BS_ACQUIRE && cf_biphase && fv_proven && fv_count_met &&
-                   !fv_dropout && !fv_pullin && cf_kp_shift >= 4'd6 &&
+                   !fv_dropout && !fv_pullin && fv_prev_ok_q && cf_kp_shift >= 4'd6 &&
                    fv_win_err_sum_q == -fv_mean_limit &&
                    fv_win_err_sum_q != fv_win_err_floor
+      ) && stat_lock == BS_ACQUIRE);
+      // From kp 4, two windows: at kp 4 a lock from the first window past the span (W = 16: the
+      // third), its predecessor a pull-in window that qualified; at kp 5 the same at W = 32 (the
+      // second); at kp 4 a qualifying window past the span whose predecessor did not qualify
+      // gives no lock (W = 16: the third), and the window after it, qualifying, locks (the
+      // fourth); and the first window after a restart, with none before it, gives no lock at
+      // kp 4 though it qualifies past the span (W = 64).
+      c_lock_two_windows_kp4 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd4 && cf_lock_window == 2'd0 &&
+                   fv_windows_q == 3'd3 && fv_prev_ok_q && fv_qualify
+      ) && stat_lock == BS_LOCKED);
+      c_lock_two_windows_kp5 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd5 && cf_lock_window == 2'd1 &&
+                   fv_windows_q == 3'd2 && fv_prev_ok_q && fv_qualify
+      ) && stat_lock == BS_LOCKED);
+      c_prev_unqualified_no_lock :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd4 && cf_lock_window == 2'd0 &&
+                   fv_windows_q == 3'd3 && !fv_prev_ok_q && fv_qualify && !fv_dropout
+      ) && stat_lock == BS_ACQUIRE);
+      c_lock_after_refused :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd4 && cf_lock_window == 2'd0 &&
+                   fv_windows_q == 3'd4 && fv_prev_ok_q && fv_qualify
+      ) && stat_lock == BS_LOCKED);
+      c_first_window_no_lock_kp4 :
+      cover ($past(
+          fv_judge && stat_lock == BS_ACQUIRE && cf_kp_shift == 4'd4 && cf_lock_window == 2'd2 &&
+                   fv_windows_q == 3'd1 && fv_qualify && !fv_dropout
       ) && stat_lock == BS_ACQUIRE);
     end
   end
