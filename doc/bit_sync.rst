@@ -1279,9 +1279,13 @@ widths are the design's own.
        (``e >>> 24`` for the NRZ codes, ``e >>> 23`` for Bi-phase, with the ``li_edge``
        clock's code); ``p = -(e >>> kp)`` two clocks after the transition, zero otherwise;
        ``f`` cleared at a sampling edge, updated to clamp(f - (e >>> (ki + L)), inc/64) at
-       the step's edge, held otherwise; ``|f| <= inc/64`` always
+       the step's edge, held otherwise; ``|f| <= inc/64`` always; at a sampling edge ``X`` the
+       updates of E = X-6 and X-5 lost (f held over X+1), that of E = X-4 made at X+2 with the
+       shift of the configuration before X; the integral shift following the configuration
+       by one clock (the harness's own ki + L)
      - f at both clamps, a Bi-phase step, an in-phase mid transition, an error sample of each
-       sign in each code family, a transition read at a sampling edge that changes the family
+       sign in each code family, a transition read at a sampling edge that changes the family,
+       an update lost at a sampling edge, an update made after the clear
      - transitions and phase free; the first edge after reset is a sampling edge; the
        frequency group by k-induction
    * - ``bs_formal_nco``
@@ -1307,8 +1311,12 @@ widths are the design's own.
        only then, falling only at a strobe; one strobe per rise; Bi-phase: a clock whose
        ``nc_phase_band`` bits are equal adds nothing to the integrator's sum (a restart takes
        0 from it), every other clock adds +-1, saturating (a lemma on the sum register);
+       the decisions from the harness's own sums (NRZ codes and RNRZ-L: level = s > 0;
+       Bi-phase-L: v(n) = s1(n) > s2(n); Bi-phase-M and -S: a(n) = s1(n) > s2(n-1); a tie
+       decides 0), for cells whose samples were all taken in one code family since a wrap;
        outputs 0 in reset
      - rise after one strobe, bit 1, Bi-phase bit 0, restart while ``out_clk`` is high, a
-       Bi-phase sample outside the band not added, a half started from 0
+       Bi-phase sample outside the band not added, a half started from 0, a tie of each
+       decision (decided 0)
      - cell events and ``nc_phase_band`` as ``bs_formal_nco`` proves them (the band a free
        input here); code not 7 and held between restarts

@@ -1,7 +1,8 @@
 // bs_formal_filter.sv: formal harness for bs_config and bs_loop_filter from reset, every input
 // free (configuration ports, sampling edge, transitions, NCO phase). Proves the specification's
 // "Phase detector" and "Loop filter": each transition's error, classes and error sample, the
-// proportional step, the frequency term's update with their timing, and its clamp inc/64.
+// proportional step, the frequency term's update with their timing (an update lost or made after
+// the clear at a sampling edge), and its clamp inc/64.
 // BS_FORMAL_DETECTOR and BS_FORMAL_FREQ select the property groups of the .sby file's tasks.
 module bs_formal_filter (
     input wire        clk,
@@ -101,6 +102,23 @@ module bs_formal_filter (
   wire [31:0] fv_freq_next;
   wire [31:0] fv_freq_mag;
 
+  // The integral shift ki + L of the configuration in force: ki as sampled at the last sampling
+  // edge, L the leading zeros of the sampled increment (cf_inc, the clamped increment of that edge
+  // as bs_formal_config proves it), capped at 31. The loop filter takes it one clock later (the
+  // shift follows each sample by one clock), so the shifts of a transition captured four edges
+  // before a sampling edge, taken in the clock after that edge, use the configuration before it.
+  reg  [ 3:0] fv_ki_q;
+  reg  [ 4:0] fv_ki_before_q;
+  reg  [ 5:0] fv_ki_sum;
+
+  always @(*) begin
+    fv_ki_sum = {2'b00, fv_ki_q};
+    for (int i = 0; i < 32; i++) begin
+      if (cf_inc[i]) fv_ki_sum = {2'b00, fv_ki_q} + 6'd31 - 6'(i);
+    end
+    if (fv_ki_sum > 6'd31) fv_ki_sum = 6'd31;
+  end
+
   // e: the phase as a signed number (NRZ codes, RNRZ-L), or bits 30 to 0 of it as a signed 31-bit
   // number (Bi-phase: the distance to the nearest boundary or mid-cell).
   assign fv_err = cf_biphase ? {nc_phase[30], nc_phase[30:0]} : nc_phase;
@@ -121,7 +139,7 @@ module bs_formal_filter (
   assign fv_err_scaled = $signed(fv_err) >>> (cf_biphase ? 23 : 24);
   // p = -(e >>> kp) and the integral term -(e >>> (ki + L)), each taken as ~e >>> s.
   assign fv_pstep = $signed(~fv_err1_q) >>> cf_kp_shift;
-  assign fv_ishift = $signed(~fv_err1_q) >>> cf_ki_shift;
+  assign fv_ishift = $signed(~fv_err1_q) >>> fv_ki_before_q;
   // f := clamp(f - (e >>> (ki + L)), inc/64).
   assign fv_freq_sum = {lf_freq[31], lf_freq} + {fv_ishift2_q[31], fv_ishift2_q};
   assign fv_limit = {1'b0, cf_freq_limit};
@@ -156,6 +174,8 @@ module bs_formal_filter (
       fv_restart3_q   <= 1'b0;
       fv_freq_next3_q <= 32'd0;
       fv_restarted_q  <= 1'b0;
+      fv_ki_q         <= 4'd0;
+      fv_ki_before_q  <= 5'd0;
     end else begin
       fv_up_q    <= 1'b1;
       fv_edge1_q <= li_edge;
@@ -168,6 +188,8 @@ module bs_formal_filter (
       fv_restart3_q   <= fv_restart2_q;
       fv_freq_next3_q <= fv_freq_next;
       fv_restarted_q  <= lk_restart;
+      if (lk_restart) fv_ki_q <= cfg_ki_shift;
+      fv_ki_before_q <= fv_ki_sum[4:0];
     end
   end
 
@@ -190,12 +212,18 @@ module bs_formal_filter (
 `ifdef BS_FORMAL_FREQ
     if (rst_n && fv_up_q) begin
       // The frequency term: cleared at a sampling edge, updated at the step's edge, held otherwise.
-      // An update whose shift clock was a sampling edge's may be dropped or made from 0: the
-      // specification does not say which.
       a_freq_restart : assert (!fv_restarted_q || lf_freq == 32'd0);
       a_freq_update : assert (fv_restarted_q || fv_edge3_q || lf_freq == $past(lf_freq));
+      // At a sampling edge X, with E the transition's capture edge: for E = X-6 (its update due at
+      // X) and E = X-5 (due at X+1, its shift clock the sampling edge's) the update is lost, so f
+      // holds its cleared value over X+1 (fv_restart3_q: the clock after X+1); for E = X-4 it is
+      // made at X+2, after the clear, with the integral shift of the configuration before X
+      // (a_freq_value, its shift taken in the clock after X).
+      a_freq_lost : assert (!fv_restart3_q || fv_restarted_q || lf_freq == $past(lf_freq));
       a_freq_value :
       assert (fv_restarted_q || !fv_edge3_q || fv_restart3_q || lf_freq == fv_freq_next3_q);
+      // The integral shift the loop filter takes is ki + L of the configuration one clock before.
+      a_ki_shift_follows : assert (cf_ki_shift == fv_ki_before_q);
       // Always inside the clamp.
       a_freq_clamp : assert (fv_freq_mag <= cf_freq_limit);
     end
@@ -204,6 +232,7 @@ module bs_formal_filter (
     if (rst_n) begin
       a_err_held_freq : assert (u_loop_filter.lf_err_q == fv_err1_q);
       a_ishift_held : assert (u_loop_filter.lf_icorr_q == fv_ishift2_q);
+      a_ki_held : assert (u_config.cf_ki_q == fv_ki_q);
       a_update_held : assert (u_loop_filter.lf_icorr_valid_q == (fv_edge2_q && !fv_restart2_q));
     end
     if (rst_n && fv_up_q && !fv_restarted_q) begin
@@ -229,6 +258,16 @@ module bs_formal_filter (
       // sample is scaled with the code before the edge.
       c_err_code_change :
       cover (lf_tr_valid && $past(lk_restart) && $past(cf_biphase) != cf_biphase);
+      // An update lost at a sampling edge (E = X-5) that would have moved f, and one made after the
+      // clear (E = X-4) with a shift that the sampling edge changed.
+      c_freq_update_lost :
+      cover (fv_edge3_q && fv_restart3_q && !fv_restarted_q && fv_freq_next3_q != lf_freq);
+      c_freq_update_after_clear :
+      cover (fv_edge3_q && $past(
+          fv_restart3_q
+      ) && !fv_restart3_q && !fv_restarted_q && lf_freq != 32'd0 && $past(
+          cf_ki_shift, 2
+      ) != cf_ki_shift);
     end
   end
 

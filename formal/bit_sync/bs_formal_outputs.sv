@@ -2,7 +2,7 @@
 // free: the line, the phase band, the code, the restart and the cell events, which come as
 // bs_formal_nco proves them. Proves "Outputs and timing" (the strobe two edges after each wrap,
 // out_bit and out_data loaded only with it, out_clk low from each strobe to two edges after the
-// mid event) and which samples the integrator's sum counts ("Bit decision").
+// mid event), which samples the integrator's sum counts and how its sums decide ("Bit decision").
 module bs_formal_outputs (
     input wire       clk,
     input wire       rst_n,
@@ -108,6 +108,82 @@ module bs_formal_outputs (
       (fv_sum_prev_q == -FV_SUM_LIMIT && fv_sample_q < 0) ? fv_sum_prev_q :
       fv_sum_prev_q + fv_sample_q;
 
+  // "Bit decision" from the harness's own sums, kept apart from the integrator's registers: the
+  // running sum of the counted samples as above, restarted at each wrap and, for Bi-phase, at each
+  // mid event; s1 of the cell in progress (the sum at its mid event) and s2 of the cell before (the
+  // sum at its closing wrap). At each wrap, in its clock, the sum holds the closing cell's s (NRZ
+  // codes) or s2 (Bi-phase), and the decisions are loaded at the edge that ends that clock. A
+  // decision is checked only when every sample it weighs was taken in one code family since a
+  // wrap: a restart that changes the family leaves the first decisions undefined ("Decoding").
+  reg signed  [20:0] fv_run_sum_q;
+  reg signed  [20:0] fv_half1_q;
+  reg signed  [20:0] fv_half2_q;
+  // Events (wraps and mid events) in Bi-phase clocks since the last NRZ clock, to 3: 2 at a wrap
+  // mean the closing cell's two halves, 3 the second half of the cell before as well.
+  reg         [ 1:0] fv_biphase_events_q;
+  // Every clock of the cell in progress NRZ, the cell begun at a wrap.
+  reg                fv_nrz_cell_q;
+  // The decisions the sums give, and which of them apply, for the clock after the wrap.
+  reg                fv_want_level_q;
+  reg                fv_want_soft_q;
+  reg                fv_want_head_q;
+  reg                fv_check_level_q;
+  reg                fv_check_soft_q;
+  reg                fv_check_head_q;
+  reg                fv_tie_level_q;
+  reg                fv_tie_soft_q;
+  reg                fv_tie_head_q;
+
+  wire signed [20:0] fv_run_sample;
+  wire signed [20:0] fv_run_next;
+
+  assign fv_run_sample = !fv_counted ? 21'sd0 : fv_sample;
+  assign fv_run_next = fv_sum_restart ? fv_run_sample :
+      (fv_run_sum_q == FV_SUM_LIMIT && fv_run_sample > 0) ||
+      (fv_run_sum_q == -FV_SUM_LIMIT && fv_run_sample < 0) ? fv_run_sum_q :
+      fv_run_sum_q + fv_run_sample;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fv_run_sum_q        <= 21'sd0;
+      fv_half1_q          <= 21'sd0;
+      fv_half2_q          <= 21'sd0;
+      fv_biphase_events_q <= 2'd0;
+      fv_nrz_cell_q       <= 1'b0;
+      fv_want_level_q     <= 1'b0;
+      fv_want_soft_q      <= 1'b0;
+      fv_want_head_q      <= 1'b0;
+      fv_check_level_q    <= 1'b0;
+      fv_check_soft_q     <= 1'b0;
+      fv_check_head_q     <= 1'b0;
+      fv_tie_level_q      <= 1'b0;
+      fv_tie_soft_q       <= 1'b0;
+      fv_tie_head_q       <= 1'b0;
+    end else begin
+      fv_run_sum_q <= fv_run_next;
+      if (nc_mid && cf_biphase) fv_half1_q <= fv_run_sum_q;
+      if (nc_wrap) fv_half2_q <= fv_run_sum_q;
+      if (!cf_biphase) begin
+        fv_biphase_events_q <= 2'd0;
+      end else if ((nc_wrap || nc_mid) && fv_biphase_events_q != 2'd3) begin
+        fv_biphase_events_q <= fv_biphase_events_q + 2'd1;
+      end
+      fv_nrz_cell_q    <= !cf_biphase && (nc_wrap || fv_nrz_cell_q);
+      // NRZ codes and RNRZ-L: the level is 1 when s > 0, a tie is 0.
+      fv_want_level_q  <= fv_run_sum_q > 21'sd0;
+      fv_check_level_q <= nc_wrap && fv_nrz_cell_q;
+      fv_tie_level_q   <= fv_run_sum_q == 21'sd0;
+      // Bi-phase-L across the mid-cell: v(n) = s1(n) > s2(n).
+      fv_want_soft_q   <= fv_half1_q > fv_run_sum_q;
+      fv_check_soft_q  <= nc_wrap && fv_biphase_events_q >= 2'd2;
+      fv_tie_soft_q    <= fv_half1_q == fv_run_sum_q && fv_half1_q != 21'sd0;
+      // Bi-phase-M and -S across the leading boundary: a(n) = s1(n) > s2(n-1).
+      fv_want_head_q   <= fv_half1_q > fv_half2_q;
+      fv_check_head_q  <= nc_wrap && fv_biphase_events_q == 2'd3;
+      fv_tie_head_q    <= fv_half1_q == fv_half2_q && fv_half1_q != 21'sd0;
+    end
+  end
+
   // The first clock is in reset; after it rst_n is free (reset in operation).
   reg fv_first = 1'b1;
   always @(posedge clk) fv_first <= 1'b0;
@@ -190,6 +266,18 @@ module bs_formal_outputs (
       a_sample_counted :
       assert (!fv_counted_q || fv_sum == (fv_sum_restart_q ? fv_sample_q : fv_sum_added));
     end
+    if (rst_n) begin
+      // Lemmas for the prover: the integrator's sum and half-cell registers (named by hierarchy)
+      // hold the harness's sums.
+      a_run_sum_held : assert (fv_run_sum_q == fv_sum);
+      a_half1_held : assert (fv_half1_q == $signed(u_integrate.id_half1_sum_q));
+      a_half2_held : assert (fv_half2_q == $signed(u_integrate.id_half2_sum_q));
+      // The decisions, loaded at W + 1 from the sums that "Bit decision" names; ties decide 0.
+      a_level_decision : assert (!fv_check_level_q || (id_valid && id_level == fv_want_level_q));
+      a_biphase_l_decision : assert (!fv_check_soft_q || (id_valid && id_soft == fv_want_soft_q));
+      a_biphase_head_decision :
+      assert (!fv_check_head_q || (id_valid && id_head == fv_want_head_q));
+    end
     if (!rst_n) begin
       a_reset_outputs : assert (!out_strobe && !out_bit && !out_clk && !out_data);
     end
@@ -204,6 +292,11 @@ module bs_formal_outputs (
       // A Bi-phase sample outside the band: a high level not added, and a half started from 0.
       c_band_skipped : cover (fv_gated_q && !fv_sum_restart_q && fv_sample_q > 0 && fv_sum < 0);
       c_band_restart_zero : cover (fv_gated_q && fv_sum_restart_q && fv_sum_prev_q != 21'sd0);
+      // A tie of each decision, decided 0: an NRZ cell summing to 0, and Bi-phase halves of equal
+      // nonzero sums.
+      c_tie_level : cover (fv_check_level_q && fv_tie_level_q && !id_level);
+      c_tie_biphase_l : cover (fv_check_soft_q && fv_tie_soft_q && !id_soft);
+      c_tie_biphase_head : cover (fv_check_head_q && fv_tie_head_q && !id_head);
     end
   end
 

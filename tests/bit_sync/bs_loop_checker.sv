@@ -1,9 +1,8 @@
-// bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, written from the specification: the
-// filtered level and its transitions, the sampled configuration, the phase equation with the flip
-// rule, one mid event and one wrap per cell, the detector's classes and error samples, the steps
-// and the frequency term's clamp, the decision band at the middle of each clock and the samples the
-// integrator counts, lock only after a full window and the pull-in span; the formal harnesses'
-// properties of these units as concurrent SVA. Verilator builds only.
+// bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, from the specification (Verilator
+// builds): the filtered level and its transitions, the sampled configuration, the phase equation
+// and flip rule, one mid event and one wrap per cell, the detector's classes and error samples, the
+// steps, the frequency term (clamp, updates at sampling edges), the decision band, the counted
+// samples and decisions, lock after a full window and the pull-in span: formal properties as SVA.
 
 // verilator coverage_off
 module bs_loop_checker (
@@ -376,6 +375,10 @@ module bs_loop_checker (
   logic        ck_mid_class;
   logic [32:0] ck_freq_sum;
   logic [31:0] ck_freq_next;
+  // The integral shift of the configuration one clock before (the shift follows each sample by one
+  // clock): the shifts of a transition captured four edges before a sampling edge, taken in the
+  // clock after that edge, use the configuration before it.
+  logic [ 4:0] ck_ki_before;
 
   always_comb begin
     // e: the phase, signed (NRZ codes, RNRZ-L), or its bits 30 to 0 as a signed 31-bit number.
@@ -405,6 +408,7 @@ module bs_loop_checker (
       ck_restart3   <= 1'b0;
       ck_restarted  <= 1'b0;
       ck_freq_next3 <= 32'd0;
+      ck_ki_before  <= 5'd0;
     end else begin
       ck_edge1 <= li_edge;
       ck_edge2 <= ck_edge1;
@@ -412,11 +416,12 @@ module bs_loop_checker (
       if (li_edge) ck_err1 <= ck_err;
       // p = -(e >>> kp), the shift of -e taken as ~e >>> kp.
       ck_pstep2     <= 32'($signed(~ck_err1) >>> cf_kp_shift);
-      ck_ishift2    <= 32'($signed(~ck_err1) >>> cf_ki_shift);
+      ck_ishift2    <= 32'($signed(~ck_err1) >>> ck_ki_before);
       ck_restart2   <= lk_restart;
       ck_restart3   <= ck_restart2;
       ck_restarted  <= lk_restart;
       ck_freq_next3 <= ck_freq_next;
+      ck_ki_before  <= ck_ki_sum[4:0];
     end
   end
 
@@ -443,11 +448,23 @@ module bs_loop_checker (
                    lf_freq == $past(
       lf_freq
   ));
-  // An update whose shift clock was a sampling edge's is not checked: the specification does not
-  // say whether it is dropped or made from 0.
+  // At a sampling edge X, with E the transition's capture edge: for E = X-6 (its update due at X)
+  // and E = X-5 (due at X+1, its shift clock the sampling edge's) the update is lost, so f holds its
+  // cleared value over X+1 (ck_restart3: the clock after X+1); for E = X-4 it is made at X+2, after
+  // the clear, with the integral shift of the configuration before X (a_freq_value, the shift the
+  // checker's own, taken one clock after each sample).
+  a_freq_lost :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && ck_restart3 && !ck_restarted |->
+                   lf_freq == $past(
+      lf_freq
+  ));
   a_freq_value :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && !ck_restarted && ck_edge3 &&
                    !ck_restart3 |-> lf_freq == ck_freq_next3);
+  // The integral shift the loop filter takes is ki + L of the configuration one clock before (from
+  // the first sampling edge on: no transition reaches the shifts before it).
+  a_ki_shift_follows :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |-> cf_ki_shift == ck_ki_before);
 
   // The error sample for the lock detector: e in units of 1/128 of the detector's half range
   // (2^-8 bit NRZ, 2^-9 bit Bi-phase), truncated toward minus infinity, taken with the phase and
@@ -515,5 +532,81 @@ module bs_loop_checker (
   ) |-> ck_id_sum == $past(
       ck_id_added
   ));
+
+  // How the sums decide, from the checker's own sums (not the integrator's registers): the
+  // running sum of the counted samples as above, restarted at each wrap and, for Bi-phase, at each
+  // mid event; s1 of the cell in progress (the sum at its mid event) and s2 of the cell before (the
+  // sum at its closing wrap). In a wrap's clock the sum holds the closing cell's s (NRZ codes) or
+  // s2 (Bi-phase), and the decisions are loaded at the edge that ends that clock. A decision is
+  // checked only when every sample it weighs was taken in one code family since a wrap: a restart
+  // that changes the family leaves the first decisions undefined ("Decoding"). The decisions are
+  // read from the integrator's outputs by upward hierarchical name (the bind passes no port for
+  // them); the NRZ codes and RNRZ-L decide the level s > 0, Bi-phase-L v(n) = s1(n) > s2(n),
+  // Bi-phase-M and -S a(n) = s1(n) > s2(n-1); ties decide 0.
+  logic signed [20:0] ck_run_sum;
+  logic signed [20:0] ck_run_next;
+  logic signed [20:0] ck_run_sample;
+  logic signed [20:0] ck_half1;
+  logic signed [20:0] ck_half2;
+  // Events (wraps and mid events) in Bi-phase clocks since the last NRZ clock, to 3: 2 at a wrap
+  // mean the closing cell's two halves, 3 the second half of the cell before as well.
+  logic        [ 1:0] ck_biphase_events;
+  // Every clock of the cell in progress NRZ, the cell begun at a wrap.
+  logic               ck_nrz_cell;
+  logic               ck_want_level;
+  logic               ck_want_soft;
+  logic               ck_want_head;
+  logic               ck_check_level;
+  logic               ck_check_soft;
+  logic               ck_check_head;
+
+  always_comb begin
+    ck_run_sample = ck_id_counted ? ck_id_sample : 21'sd0;
+    if (ck_id_restart) ck_run_next = ck_run_sample;
+    else if ((ck_run_sum == SUM_LIMIT && ck_run_sample > 0) ||
+             (ck_run_sum == -SUM_LIMIT && ck_run_sample < 0))
+      ck_run_next = ck_run_sum;
+    else ck_run_next = ck_run_sum + ck_run_sample;
+  end
+
+  always_ff @(posedge clk or negedge rs_rst_n) begin
+    if (!rs_rst_n) begin
+      ck_run_sum        <= 21'sd0;
+      ck_half1          <= 21'sd0;
+      ck_half2          <= 21'sd0;
+      ck_biphase_events <= 2'd0;
+      ck_nrz_cell       <= 1'b0;
+      ck_want_level     <= 1'b0;
+      ck_want_soft      <= 1'b0;
+      ck_want_head      <= 1'b0;
+      ck_check_level    <= 1'b0;
+      ck_check_soft     <= 1'b0;
+      ck_check_head     <= 1'b0;
+    end else begin
+      ck_run_sum <= ck_run_next;
+      if (nc_mid && cf_biphase) ck_half1 <= ck_run_sum;
+      if (nc_wrap) ck_half2 <= ck_run_sum;
+      if (!cf_biphase) ck_biphase_events <= 2'd0;
+      else if ((nc_wrap || nc_mid) && ck_biphase_events != 2'd3)
+        ck_biphase_events <= ck_biphase_events + 2'd1;
+      ck_nrz_cell    <= !cf_biphase && (nc_wrap || ck_nrz_cell);
+      ck_want_level  <= ck_run_sum > 21'sd0;
+      ck_check_level <= nc_wrap && ck_nrz_cell;
+      ck_want_soft   <= ck_half1 > ck_run_sum;
+      ck_check_soft  <= nc_wrap && ck_biphase_events >= 2'd2;
+      ck_want_head   <= ck_half1 > ck_half2;
+      ck_check_head  <= nc_wrap && ck_biphase_events == 2'd3;
+    end
+  end
+
+  a_level_decision :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_check_level |->
+                   u_integrate.id_valid && u_integrate.id_level == ck_want_level);
+  a_biphase_l_decision :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_check_soft |->
+                   u_integrate.id_valid && u_integrate.id_soft == ck_want_soft);
+  a_biphase_head_decision :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_check_head |->
+                   u_integrate.id_valid && u_integrate.id_head == ck_want_head);
 
 endmodule
