@@ -69,10 +69,14 @@ localparam integer SETTLED_LOCK_CYCLES = 120000000;
 // read the line's nominal grid while its edges come displaced early.
 integer sl_record_from;
 real    sl_record_ps;
+// The lock time sl_acquire waits for and counts as in time, in bit times: the target's 256 unless
+// a test at settings outside the defaults (where the target is not stated) sets another.
+integer sl_lock_limit;
 
 initial begin : settled_lock_init
   sl_record_from = -1;
   sl_record_ps   = 0.0;
+  sl_lock_limit  = LOCK_LIMIT;
 end
 
 // The generator records a cell as it begins it, a fraction of a bit before its start; every such
@@ -166,11 +170,11 @@ task automatic sl_acquire(input integer code, input real offset, input reg displ
   tt_pulse_restart();
   tm_on       = 1'b1;
   tb_first_ps = start_ps;
-  deadline_ps = tb_first_ps + $itor(LOCK_LIMIT + 1) * tb_bit_ps;
+  deadline_ps = tb_first_ps + $itor(sl_lock_limit + 1) * tb_bit_ps;
   while (!stat_lock && $realtime < deadline_ps && !tb_finished) @(posedge clk);
   lock_bits    = ($realtime - tb_first_ps) / tb_bit_ps;
   freq_at_lock = freq_ratio(0);
-  late         = !stat_lock || lock_bits > $itor(LOCK_LIMIT);
+  late         = !stat_lock || lock_bits > $itor(sl_lock_limit);
   losses       = 0;
   if (!late) begin
     losses_at_lock = stat_lock_losses;

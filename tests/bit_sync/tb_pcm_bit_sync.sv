@@ -169,9 +169,10 @@ module tb_pcm_bit_sync;
   integer        fs_prev;
   integer        fs_max_step;
   integer        fs_updates;
-  // Timed bit monitor (bs_ambiguity_stray, bs_settled_lock, bs_biphase_margin): every out_bit while
-  // stat_lock is 1, matched by its time alone to the generated bit it must be, so that a decode half
-  // a bit off counts as wrong bits.
+  // Timed bit monitor (bs_codes, bs_ambiguity_stray, bs_settled_lock, bs_biphase_margin,
+  // bs_kp_steps, bs_wide_window): every out_bit while stat_lock is 1, matched by its time alone to
+  // the generated bit it must be, so that a decode half a bit off or an output a cell late counts as
+  // wrong bits.
   reg            tm_on;
   integer        tm_lag_bits;  // bit times from a cell's start to its strobe, less 5 clocks
   integer        tm_checked;
@@ -642,28 +643,101 @@ module tb_pcm_bit_sync;
   endtask
 
   // ---------------------------------------------------------------- tests
-  // All seven codes (and code 7, read as NRZ-L) at 8 (NRZ) or 16 (Bi-phase), 20 and 37.5 clocks
-  // per bit, random data at the programmed rate.
-  task automatic run_bs_codes();
-    integer code;
-    integer step;
-    real    clocks;
-    for (code = 0; code < 8; code = code + 1) begin
-      for (step = 0; step < 3; step = step + 1) begin
-        clocks = (step == 0) ? fastest_clocks(code % 7) : ((step == 1) ? 20.0 : 37.5);
-        lock_and_check(code, inc_of_clocks(clocks), (code == 7) ? CODE_NRZL : code, 0.0, 0.0, 0,
-                       (LONG_RUN != 0) ? 2000 : 400, code_name(code));
-      end
+  // The timed monitor's lag and window for a line code ("Outputs and timing", "Decoding"): the bit
+  // of a cell is due one bit time after the cell's start plus about 5 clocks, two bit times for
+  // Bi-phase-M and -S, which decide bit n at the end of cell n+1. The window is 1/4 bit for
+  // Bi-phase, half the distance to a decode half a bit off, and 1/2 bit for the NRZ codes and
+  // RNRZ-L, which have no half-bit decode and whose strobes in lock at 8 clocks a bit can lie more
+  // than 1/4 bit from their due time (the settings of bs_settled_lock and bs_kp_steps).
+  task automatic timed_set(input integer code);
+    tm_lag_bits    = (code == CODE_BIPHM || code == CODE_BIPHS) ? 2 : 1;
+    tm_window_bits = (is_biphase(code) != 0) ? 0.25 : 0.5;
+    tm_worst       = 0.0;
+  endtask
+
+  // One bs_codes case from reset: lock, then the bits checked twice: by the scoreboard, which takes
+  // its alignment from the output, and by the timed monitor, which matches every strobe in lock to
+  // the generated bit due at its time, so that an output a cell early or late shows as wrong bits. Every
+  // cell gives one strobe, so the bits sent after lock give that many strobes in lock, less at most
+  // one at each end.
+  task automatic codes_case(input integer cfg_code, input reg [31:0] inc, input integer line_code,
+                            input integer bits, input string what);
+    integer checked_before;
+    integer wrong_before;
+    integer off_before;
+    integer skips_before;
+    integer checked;
+    integer wrong;
+    integer off;
+    integer skips;
+    tm_on = 1'b0;
+    timed_set(line_code);
+    case_begin(cfg_code, inc, line_code, 0.0, 0.0, 0);
+    checked_before = tm_checked;
+    wrong_before   = tm_wrong;
+    off_before     = tm_off;
+    skips_before   = tm_skips;
+    tm_on          = 1'b1;
+    wait_lock(LOCK_LIMIT, what);
+    run_bits(bits);
+    tm_on   = 1'b0;
+    checked = tm_checked - checked_before;
+    wrong   = tm_wrong - wrong_before;
+    off     = tm_off - off_before;
+    skips   = tm_skips - skips_before;
+    check_clean(what);
+    perf_line(what);
+    $display(
+        "PERF bs_codes timed code=%0d %s clocks_per_bit=%0.2f lag_bits=%0d strobes_checked_in_lock=%0d (at least %0d) wrong_in_lock=%0d no_bit_due=%0d repeated_or_skipped=%0d worst_strobe_distance=%0.2f_clocks (window %0.2f)",
+        cfg_code, what, tb_bit_ps / CLK_PS, tm_lag_bits, checked, bits - 2, wrong, off, skips,
+        tm_worst, tb_bit_ps / CLK_PS * tm_window_bits);
+    if (checked < bits - 2) begin
+      $display("ERROR: %s: %0d strobes in lock checked by their time, %0d bits sent", what,
+               checked, bits);
+      tb_fail("strobes_unchecked");
+    end
+    if (wrong != 0 || skips != 0) begin
+      $display("ERROR: %s: %0d wrong and %0d repeated or skipped bits in lock by their time", what,
+               wrong, skips);
+      tb_fail("wrong_bits_in_lock");
     end
   endtask
 
-  // Every code at 1 kbps (Icarus: 10 kbps), 100 kbps, 1 Mbps and its fastest rate, +1 % offset.
+  // All seven codes (and code 7, read as NRZ-L) at 8 (NRZ) or 16 (Bi-phase), 20 and 37.5 clocks
+  // per bit, random data at the programmed rate; every strobe in lock also checked by its time.
+  task automatic run_bs_codes();
+    integer code;
+    integer line_code;
+    integer step;
+    integer bits;
+    real    clocks;
+    bits = (LONG_RUN != 0) ? 2000 : 400;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus checks %0d bits a case after lock, of the 2000 of the Verilator run; the rest left out for time",
+          bits
+      );
+    for (code = 0; code < 8; code = code + 1) begin
+      for (step = 0; step < 3; step = step + 1) begin
+        clocks    = (step == 0) ? fastest_clocks(code % 7) : ((step == 1) ? 20.0 : 37.5);
+        line_code = (code == 7) ? CODE_NRZL : code;
+        codes_case(code, inc_of_clocks(clocks), line_code, bits, code_name(code));
+      end
+    end
+    // Back to the bench's settings, so that nothing after the test reads with this test's.
+    tm_lag_bits    = 1;
+    tm_window_bits = 0.25;
+  endtask
+
+  // Every code at 1 kbps (Verilator only), 100 kbps, 1 Mbps and its fastest rate, +1 % offset.
   task automatic run_bs_rates();
     integer code;
     integer step;
     real    rate;
     if (LONG_RUN == 0)
-      $display("INFO: 1 kbps (50,000 clocks per bit) runs in Verilator only; Icarus from 100 kbps");
+      $display(
+          "INFO: Icarus leaves out the 1 kbps step (50,000 clocks a bit) and runs no slower step in its place, and at 100 kbps checks 80 bits a case after lock, of the 300 of the Verilator run; left out for time"
+      );
     for (code = 0; code < 7; code = code + 1) begin
       for (step = (LONG_RUN != 0) ? 0 : 1; step < 4; step = step + 1) begin
         case (step)
@@ -725,6 +799,11 @@ module tb_pcm_bit_sync;
     real    total;
     real    worst;
     rounds = (LONG_RUN != 0) ? 100 : 4;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus runs %0d of the 100 acquisitions a code and rate of the Verilator run; the rest left out for time",
+          rounds
+      );
     for (code = 0; code < 7; code = code + 1) begin
       for (step = 0; step < 2; step = step + 1) begin
         clocks = (step == 0) ? fastest_clocks(code) : 50.0;
@@ -765,7 +844,10 @@ module tb_pcm_bit_sync;
     integer bits;
     bits = (LONG_RUN != 0) ? 100000 : 3000;
     if (LONG_RUN == 0)
-      $display("INFO: Icarus runs 3,000 bits a case at the fastest rate, 500 at 50 clocks a bit");
+      $display(
+          "INFO: Icarus checks %0d bits a case after lock at the fastest rate and 500 at 50 clocks a bit, of the 100000 of the Verilator run; the rest left out for time",
+          bits
+      );
     for (code = 0; code < 7; code = code + 1) begin
       for (step = 0; step < 2; step = step + 1) begin
         if (step == 0)
@@ -785,6 +867,11 @@ module tb_pcm_bit_sync;
     integer step;
     integer bits;
     bits = (LONG_RUN != 0) ? 20000 : 800;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus checks %0d bits a case after lock, of the 20000 of the Verilator run; the rest left out for time",
+          bits
+      );
     for (code = 0; code < 7; code = code + 1) begin
       for (step = 0; step < 2; step = step + 1) begin
         if (is_biphase(code) == 0 || step == 0) begin
@@ -839,22 +926,107 @@ module tb_pcm_bit_sync;
     end
   endtask
 
-  // The line held for 200 bit times (dropout 128): lock lost and counted, found again within
-  // 256 bit times of the line's restart; a run shorter than the dropout keeps lock.
+  // Still lines against "Lock detection" (Dropout), timed from the line itself: its last
+  // transition can come bits before the generator's still span (equal bits) or after the request
+  // (the cell in progress is finished), and equal bits after the span lengthen it too.
+  // The loss, in bit times from the line's last transition to the edge at which the bench first
+  // reads stat_lock low (one edge after the dropout's edge at most). NRZ codes and RNRZ-L: D - 1
+  // bit times are never a dropout and D always are; with the capture edge up to a clock after a
+  // line change and the count cleared at E+5, the loss comes after D - 1 bit times and 5 clocks
+  // and by D bit times and 6 clocks. Bi-phase: found D - 1/2 to D + 1/2 bit times after the last
+  // transition.
+  function real dropout_loss_min(input integer code, input integer dropout, input real clocks);
+    if (is_biphase(code) != 0) dropout_loss_min = $itor(dropout) - 0.5;
+    else dropout_loss_min = $itor(dropout - 1) + 5.0 / clocks;
+  endfunction
+
+  function real dropout_loss_max(input integer code, input integer dropout, input real clocks);
+    if (is_biphase(code) != 0) dropout_loss_max = $itor(dropout) + 0.5 + 1.0 / clocks;
+    else dropout_loss_max = $itor(dropout) + 6.0 / clocks;
+  endfunction
+
+  // The longest still time that is never a dropout: D - 1 bit times for the NRZ codes and RNRZ-L,
+  // below D - 1/2 for Bi-phase.
+  function real dropout_still_max(input integer code, input integer dropout);
+    if (is_biphase(code) != 0) dropout_still_max = $itor(dropout) - 0.5;
+    else dropout_still_max = $itor(dropout - 1);
+  endfunction
+
+  // The line's still time across a span the generator was asked for (gen_hold_left or
+  // gen_run_left set), from its last transition before the span to its first after, in bit times;
+  // waits for that first transition once the generator has no span cells left, for at most
+  // give_up_bits bit times (-1.0 when none came). Read at every clock: without glitches and at 16
+  // clocks a bit or more, no two line changes fall within one clock.
+  task automatic line_still_bits(input real give_up_bits, output real still_bits);
+    real seen_ps;
+    real until_ps;
+    reg  span_done;
+    seen_ps    = lc_last_ps;
+    until_ps   = $realtime + give_up_bits * tb_bit_ps;
+    still_bits = -1.0;
+    span_done  = 1'b0;
+    while (!span_done && !tb_finished && $realtime < until_ps) begin
+      @(posedge clk);
+      if (lc_last_ps != seen_ps) begin
+        // The span's cells carry no change, so a change seen with none left comes after it.
+        span_done  = u_gen.gen_hold_left == 0 && u_gen.gen_run_left == 0;
+        still_bits = (lc_last_ps - seen_ps) / tb_bit_ps;
+        seen_ps    = lc_last_ps;
+      end
+    end
+    if (!span_done) still_bits = -1.0;
+  endtask
+
+  // The line held for 200 bit times (dropout 128): lock lost and counted, within the dropout's
+  // bound of the line's last transition, found again within 256 bit times of the line's restart.
+  // Then a still line short of the dropout keeps lock: a run of 100 cells (NRZ codes) or 100 held
+  // cell times (Bi-phase), its still time the line's (equal bits either side lengthen a run).
   task automatic run_bs_dropout();
     integer code;
     real    restart_ps;
+    real    clocks;
+    real    loss_bits;
+    real    loss_min;
+    real    loss_max;
+    real    still_bits;
+    real    still_max;
+    real    loss_worst_min;
+    real    loss_worst_max;
+    real    still_worst;
+    loss_worst_min = 1.0e9;
+    loss_worst_max = -1.0e9;
+    still_worst    = -1.0;
     for (code = 0; code < 7; code = code + 1) begin
       lock_and_check(code, inc_of_clocks(20.0), code, 0.005, 0.0, 0, 200, "before dropout");
       u_sb.sb_stop();
       u_gen.gen_hold_shift = tb_uniform(0);
       u_gen.gen_hold_left  = 200;
-      while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
+      loss_bits            = -1.0;
+      while (u_gen.gen_hold_left > 0 && !tb_finished) begin
+        @(posedge clk);
+        // The line is still from before the hold's first cell, so its last change is the
+        // reference.
+        if (!stat_lock && loss_bits < 0.0) loss_bits = ($realtime - lc_last_ps) / tb_bit_ps;
+      end
+      clocks   = tb_bit_ps / CLK_PS;
+      loss_min = dropout_loss_min(code, DROPOUT_DEFAULT, clocks);
+      loss_max = dropout_loss_max(code, DROPOUT_DEFAULT, clocks);
+      $display(
+          "PERF bs_dropout code=%0d %s still_line_loss_bits=%0.2f (from the line's last transition, dropout %0d: %0.2f to %0.2f)",
+          code, code_name(code), loss_bits, DROPOUT_DEFAULT, loss_min, loss_max);
       if (stat_lock || stat_lock_losses != 16'd1) begin
         $display("ERROR: %s: after 200 bit times of a still line lock is %b, losses %0d",
                  code_name(code), stat_lock, stat_lock_losses);
         tb_fail("dropout_not_seen");
       end
+      if (loss_bits < loss_min || loss_bits > loss_max) begin
+        $display(
+            "ERROR: %s: lock lost %0.2f bit times after the line's last transition, not %0.2f to %0.2f",
+            code_name(code), loss_bits, loss_min, loss_max);
+        tb_fail("dropout_time");
+      end
+      if (loss_bits < loss_worst_min) loss_worst_min = loss_bits;
+      if (loss_bits > loss_worst_max) loss_worst_max = loss_bits;
       restart_ps = u_gen.gen_next_ps;
       u_sb.sb_clear();
       u_sb.sb_arm(SETTLE_BITS);
@@ -863,29 +1035,40 @@ module tb_pcm_bit_sync;
       run_bits(200);
       check_clean("after dropout");
       perf_line("after_dropout");
-      // Shorter than the dropout: a run (NRZ codes) or a still line (Bi-phase) of 100 bits.
+      // Shorter than the dropout: a run (NRZ codes) or a still line (Bi-phase) of 100 cells.
       if (is_biphase(code) == 0) begin
         u_gen.gen_run_level = -1;
         u_gen.gen_run_left  = 100;
-        while (u_gen.gen_run_left > 0 && !tb_finished) @(posedge clk);
+        line_still_bits(2.0 * DROPOUT_DEFAULT, still_bits);
         run_bits(64);
         check_clean("run of 100 bits");
       end else begin
         u_sb.sb_stop();
         u_gen.gen_hold_shift = 0.0;
         u_gen.gen_hold_left  = 100;
-        while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
+        line_still_bits(2.0 * DROPOUT_DEFAULT, still_bits);
         u_sb.sb_clear();
         u_sb.sb_arm(SETTLE_BITS);
         run_bits(200);
         check_clean("after a still line of 100 bits");
       end
+      still_max = dropout_still_max(code, DROPOUT_DEFAULT);
+      $display(
+          "PERF bs_dropout code=%0d %s still_100_cells still_bits=%0.2f (never a dropout up to %0.1f) lock=%b losses=%0d",
+          code, code_name(code), still_bits, still_max, stat_lock, stat_lock_losses);
+      if (still_bits < 0.0) tb_fail("no_transition_after_still_line");
+      // The case is a still line short of the dropout; one that is not cannot show it.
+      if (still_bits > still_max) tb_fail("still_line_not_short_of_dropout");
       if (!stat_lock || stat_lock_losses != 16'd1) begin
-        $display("ERROR: %s: a gap of 100 bits changed lock (%b, losses %0d)", code_name(code),
-                 stat_lock, stat_lock_losses);
+        $display("ERROR: %s: a still line of %0.2f bit times changed lock (%b, losses %0d)",
+                 code_name(code), still_bits, stat_lock, stat_lock_losses);
         tb_fail("short_gap_lost_lock");
       end
+      if (still_bits > still_worst) still_worst = still_bits;
     end
+    $display(
+        "PERF bs_dropout dropout=%0d still_line_loss_bits=%0.2f..%0.2f longest_still_kept_bits=%0.2f",
+        DROPOUT_DEFAULT, loss_worst_min, loss_worst_max, still_worst);
   endtask
 
   // Bi-phase started at each quarter bit of phase against the NCO, with the densest and the
@@ -957,6 +1140,13 @@ module tb_pcm_bit_sync;
   // The regenerated clock at the fastest rate of each code, +1 % and 1/8 bit of jitter.
   task automatic run_bs_outclk();
     integer code;
+    integer bits;
+    bits = (LONG_RUN != 0) ? 20000 : 1500;
+    if (LONG_RUN == 0)
+      $display(
+          "INFO: Icarus watches %0d bits a code in lock, of the 20000 of the Verilator run; the rest left out for time",
+          bits
+      );
     for (code = 0; code < 7; code = code + 1) begin
       case_begin(code, inc_of_clocks(fastest_clocks(code)), code, 0.01, 0.125, 0);
       wait_lock(LOCK_LIMIT, "outclk");
@@ -972,7 +1162,7 @@ module tb_pcm_bit_sync;
       @(negedge clk);
       oc_strobe_bit = out_bit;
       oc_on         = 1'b1;
-      run_bits((LONG_RUN != 0) ? 20000 : 1500);
+      run_bits(bits);
       @(negedge clk);
       oc_on = 1'b0;
       check_clean("outclk");
@@ -1190,9 +1380,12 @@ module tb_pcm_bit_sync;
   task automatic run_bs_config();
     integer window;
     integer edges;
+    integer pull_in;
     integer start_count;
     integer last_strobe;
     integer interval;
+    // The pull-in span ("Lock detection"): the first 32 transitions after an acquisition restart.
+    pull_in = 32;
     // Every field changed while locked: no effect.
     lock_and_check(CODE_BIPHM, inc_of_clocks(20.0), CODE_BIPHM, 0.0, 0.0, 0, 200, "before change");
     cfg_line_code    = CODE_NRZS;
@@ -1270,7 +1463,12 @@ module tb_pcm_bit_sync;
         $display("ERROR: W = %0d: lock with a lock count above W", 16 << window);
         tb_fail("lock_above_w");
       end
-      // Lock count W * 13/16: lock, and not before W transitions of the line.
+      // Lock count W * 13/16: lock only at a window's end and past the pull-in span ("Lock
+      // detection"): after a multiple of W transitions, more than 32 since the restart (the reset
+      // release). At 8 clocks a bit without jitter every change of the line is one transition of
+      // the filtered line, the restart's edge comes before the first, and the next change comes at
+      // least a bit time after the W-th, later than the lock 6 clocks after its capture; so the
+      // changes counted before the lock are the transitions counted when the lock was judged.
       line_stop();
       rst_n          = 1'b0;
       cfg_lock_count = 8'd13 << window;
@@ -1286,9 +1484,16 @@ module tb_pcm_bit_sync;
         @(line or stat_lock);
         if (!stat_lock) edges = edges + 1;
       end
-      $display("PERF bs_config window=%0d lock_after_line_transitions=%0d", 16 << window, edges);
+      $display(
+          "PERF bs_config window=%0d lock_after_line_transitions=%0d (bound: a multiple of W above %0d, the first %0d)",
+          16 << window, edges, pull_in, (pull_in / (16 << window) + 1) * (16 << window));
       if (!stat_lock) tb_fail("no_lock_at_window");
-      if (edges < (16 << window)) tb_fail("lock_before_window");
+      if (edges <= pull_in || edges % (16 << window) != 0) begin
+        $display(
+            "ERROR: W = %0d: lock after %0d transitions, not at a window end past the pull-in span",
+            16 << window, edges);
+        tb_fail("lock_before_window");
+      end
       run_bits(200);
       check_clean("window size");
     end
@@ -1562,17 +1767,25 @@ module tb_pcm_bit_sync;
   endtask
 
   // The configuration's edges. kp 0 is read as 1: from reset on one and the same line, kp 0 and
-  // kp 1 give the same outputs clock for clock, kp 2 others. Dropout 0 is 256 cell ends: a still
-  // line of 240 cells keeps lock, one of 272 loses it, 250 to 262 bit times after it stopped.
+  // kp 1 give the same outputs clock for clock, kp 2 others. Dropout 0 is 256 counted events (for
+  // Bi-phase-L wraps): a still line of 240 cells (its still time the line's) keeps lock, one of 272
+  // loses it, within the Bi-phase bound of "Lock detection" (Dropout) from the line's last
+  // transition: 255.5 to 256.5 bit times, and a clock for the bench to read the fall.
   // ki 15 at an increment below 2^15 (ki + L = 32, capped at 31; Verilator only, 131,076 clocks a
   // bit): the loop locks, checks every bit, and the frequency term tracks a line 0.5 % slow,
   // moving at most one unit per transition.
+  localparam integer DROPOUT_ZERO_READ = 256;
+
   task automatic run_bs_config_edges();
     reg     [31:0] kp0_signature;
     reg     [31:0] kp1_signature;
     reg     [31:0] kp2_signature;
-    integer        hold_cycle;
+    integer        request_cycle;
     real           loss_bits;
+    real           loss_min;
+    real           loss_max;
+    real           request_bits;
+    real           still_bits;
     real           ratio;
     // kp 0 read as 1.
     kp_replay(4'd0, kp0_signature);
@@ -1600,27 +1813,37 @@ module tb_pcm_bit_sync;
     tb_lock_falls        = 0;
     u_gen.gen_hold_shift = 0.0;
     u_gen.gen_hold_left  = 240;
-    while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
+    line_still_bits(2.0 * DROPOUT_ZERO_READ, still_bits);
     u_sb.sb_clear();
     u_sb.sb_arm(SETTLE_BITS);
     run_bits(150);
     check_clean("after a still line of 240 cells, dropout 0");
-    $display("PERF bs_config_edges dropout0 still_240_cells lock=%b lock_falls=%0d losses=%0d",
-             stat_lock, tb_lock_falls, stat_lock_losses);
+    $display(
+        "PERF bs_config_edges dropout0 still_240_cells still_bits=%0.2f (never a dropout up to %0.1f) lock=%b lock_falls=%0d losses=%0d",
+        still_bits, dropout_still_max(CODE_BIPHL, DROPOUT_ZERO_READ), stat_lock, tb_lock_falls,
+        stat_lock_losses);
+    if (still_bits < 0.0) tb_fail("no_transition_after_still_line");
+    // The case is a still line short of the dropout; one that is not cannot show it.
+    if (still_bits > dropout_still_max(CODE_BIPHL, DROPOUT_ZERO_READ))
+      tb_fail("still_line_not_short_of_dropout");
     if (!stat_lock || tb_lock_falls != 0 || stat_lock_losses != 16'd0)
       tb_fail("dropout0_lost_at_240");
     u_sb.sb_stop();
-    // The line's last transition is in the cell in progress: no sooner than this clock.
-    hold_cycle           = tb_cycle;
+    // Timed from the line's last transition, which comes in the cell in progress, after the hold
+    // request (the request's time is printed beside it).
+    request_cycle        = tb_cycle;
     u_gen.gen_hold_shift = 0.0;
     u_gen.gen_hold_left  = 272;
     while (stat_lock && u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
-    loss_bits = (tb_cycle - hold_cycle) * CLK_PS / tb_bit_ps;
+    loss_bits    = ($realtime - lc_last_ps) / tb_bit_ps;
+    request_bits = (tb_cycle - request_cycle) * CLK_PS / tb_bit_ps;
+    loss_min     = dropout_loss_min(CODE_BIPHL, DROPOUT_ZERO_READ, tb_bit_ps / CLK_PS);
+    loss_max     = dropout_loss_max(CODE_BIPHL, DROPOUT_ZERO_READ, tb_bit_ps / CLK_PS);
     $display(
-        "PERF bs_config_edges dropout0 still_272_cells lock=%b losses=%0d loss_after_bits=%0.1f",
-        stat_lock, stat_lock_losses, loss_bits);
+        "PERF bs_config_edges dropout0 still_272_cells lock=%b losses=%0d loss_after_bits=%0.2f (from the line's last transition, %0.2f to %0.2f) after_request_bits=%0.2f",
+        stat_lock, stat_lock_losses, loss_bits, loss_min, loss_max, request_bits);
     if (stat_lock || stat_lock_losses != 16'd1) tb_fail("dropout0_kept_at_272");
-    if (loss_bits < 250.0 || loss_bits > 262.0) tb_fail("dropout0_not_256");
+    if (loss_bits < loss_min || loss_bits > loss_max) tb_fail("dropout0_not_256");
     while (u_gen.gen_hold_left > 0 && !tb_finished) @(posedge clk);
     u_sb.sb_clear();
     u_sb.sb_arm(SETTLE_BITS);
@@ -2125,6 +2348,10 @@ module tb_pcm_bit_sync;
   `include "bs_lock_tests.svh"
   // Bi-phase decisions next to edges displaced by the rated jitter (bs_biphase_margin).
   `include "bs_margin_tests.svh"
+  // Acquisitions at the kp steps of the mean limit, every strobe in lock checked (bs_kp_steps).
+  `include "bs_kp_tests.svh"
+  // Acquisitions at windows of 64 and 128 transitions, every strobe in lock checked (bs_wide_window).
+  `include "bs_window_tests.svh"
 
   // ---------------------------------------------------------------- main
   initial begin : main
@@ -2231,6 +2458,8 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_rate_restart") limit = 20000000;
     else if (tb_test == "bs_settled_lock") limit = SETTLED_LOCK_CYCLES;
     else if (tb_test == "bs_biphase_margin") limit = BIPHASE_MARGIN_CYCLES;
+    else if (tb_test == "bs_kp_steps") limit = KP_STEPS_CYCLES;
+    else if (tb_test == "bs_wide_window") limit = WIDE_WINDOW_CYCLES;
     if (limit == 0) begin
       $display("ERROR: unknown test %s", tb_test);
       tb_fail("unknown_test");
@@ -2262,6 +2491,8 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_rate_restart") run_bs_rate_restart();
     else if (tb_test == "bs_settled_lock") run_bs_settled_lock();
     else if (tb_test == "bs_biphase_margin") run_bs_biphase_margin();
+    else if (tb_test == "bs_kp_steps") run_bs_kp_steps();
+    else if (tb_test == "bs_wide_window") run_bs_wide_window();
     if (!tb_finished) begin
       $display("INFO: %0d cases, %0d output bits checked, worst lock %0.1f bit times", tb_cases,
                tb_total_checked, tb_worst_lock);
