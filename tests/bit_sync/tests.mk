@@ -8,7 +8,7 @@ DEFS_bit_sync    := rtl/bit_sync/bs_defs.vh
 WAIVERS_bit_sync := rtl/bit_sync/bs_lint_waivers.vlt
 
 BS_T := tests/bit_sync
-TBS_bit_sync := tb_pcm_bit_sync tb_bs_gls_reset
+TBS_bit_sync := tb_pcm_bit_sync tb_bs_gls_reset tb_bs_lock
 
 # The line generator and the scoreboard check every bit of the top-level tests.
 FILES_tb_pcm_bit_sync := $(BS_T)/bs_line_gen.sv $(BS_T)/bs_scoreboard.sv $(BS_T)/tb_pcm_bit_sync.sv
@@ -17,9 +17,13 @@ FILES_tb_pcm_bit_sync := $(BS_T)/bs_line_gen.sv $(BS_T)/bs_scoreboard.sv $(BS_T)
 TESTS_tb_pcm_bit_sync  := bs_codes bs_rates bs_offset bs_acquire bs_jitter bs_glitch bs_long_run \
     bs_dropout bs_ambiguity bs_outclk bs_restart bs_reset bs_config bs_counters bs_lock_edges \
     bs_freq_clamp bs_low_clamp bs_dropout_idle bs_config_edges bs_dropout_margin \
-    bs_ambiguity_stray bs_flip_edges bs_rate_restart bs_settled_lock bs_biphase_margin
+    bs_ambiguity_stray bs_flip_edges bs_rate_restart bs_settled_lock bs_biphase_margin \
+    bs_kp_steps bs_wide_window
 CHECKERS_tb_pcm_bit_sync := $(BS_T)/bs_port_checker.sv $(BS_T)/bs_loop_checker.sv $(BS_T)/bs_bind.sv
 CHECKERS_tb_bs_gls_reset := $(CHECKERS_tb_pcm_bit_sync)
+# The lock detector alone against a model of "Lock detection", window by window.
+FILES_tb_bs_lock := $(BS_T)/tb_bs_lock.sv
+TESTS_tb_bs_lock := bs_lock_limits bs_lock_random
 FILES_tb_bs_gls_reset    := $(BS_T)/tb_bs_gls_reset.sv
 TESTS_tb_bs_gls_reset    := bs_gls_reset
 # bs_codes from random flop contents.
@@ -27,7 +31,8 @@ XTESTS_tb_pcm_bit_sync := bs_xinit
 
 PERF_bit_sync := verilator/bs_codes verilator/bs_rates verilator/bs_offset verilator/bs_acquire \
     verilator/bs_jitter verilator/bs_glitch verilator/bs_long_run verilator/bs_dropout \
-    verilator/bs_outclk verilator/bs_settled_lock verilator/bs_biphase_margin
+    verilator/bs_outclk verilator/bs_settled_lock verilator/bs_biphase_margin \
+    verilator/bs_kp_steps verilator/bs_wide_window
 # bs_reset checks the netlist against the line generator's bits; bs_gls_reset checks every output
 # known after reset from X. The block has no parameters, so no GLS_PARAMS_.
 GLS_TESTS_bit_sync := bs_gls_reset bs_reset
