@@ -460,7 +460,8 @@ a strobe and bit and as a regenerated bit clock and data for `pcm_frame_sync` (r
 mid-bit; at f_clk/8 each phase at least 3 clocks). A lock detector over a window of
 transitions, which declares lock only after the loop's pull-in span (32 transitions from an
 acquisition restart) and from a window whose mean phase error is within a limit (the loop on the
-line's rate), a dropout timer that counts the cell events half a bit from the code's transitions
+line's rate), from kp 4 only after two such windows in a row (a slower loop can still be sweeping
+through the line's phase after the span), a dropout timer that counts the cell events half a bit from the code's transitions
 (so a run of one bit time less than the dropout keeps lock while the drift over it stays within
 half a bit), and a 16-bit saturating lock-loss counter; a loss of lock restarts acquisition and
 samples the configuration. Specification: `doc/bit_sync.rst` (loop equations, gains and their
@@ -473,8 +474,8 @@ NRZ-L), `cfg_nco_inc` (rate = f_clk x inc / 2^32), `cfg_kp_shift`, `cfg_ki_shift
 `out_strobe`, `out_bit`, `out_clk`, `out_data`; status `stat_lock`, `stat_lock_losses`,
 `stat_freq_offset` (the loop's frequency term, the measured offset).
 
-Release 1.0.2 (release 1.0.1 with its lock rule, its half-bit evidence and its Bi-phase bit
-decision mended; release 1.0.1 had mended the dropout count, the half-bit proof, the NCO's flip
+Release 1.0.2 (release 1.0.1 with its lock rule, at the defaults and at every recommended
+gain, its half-bit evidence and its Bi-phase bit decision mended; release 1.0.1 had mended the dropout count, the half-bit proof, the NCO's flip
 rule and the port checker's strobe-interval bound) contains the units of
 `rtl/bit_sync/bit_sync.f` (line input, configuration, loop filter, NCO, integrate and dump,
 decoder, lock detector, the top level and the shared `wp_reset_sync`, `wp_sync_bit` and
@@ -486,13 +487,14 @@ not show.
 
 Figures (targets of the specification's test plan; each test fails when its target is missed):
 
-- `make test BLOCK=bit_sync`: 53 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
+- `make test BLOCK=bit_sync`: 61 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
   `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`,
   `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`,
   `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_dropout_margin`,
   `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart`, `bs_settled_lock`,
-  `bs_biphase_margin` and `bs_gls_reset` in Icarus and Verilator (the Icarus runs shorter, no 1
-  kbps), `bs_xinit` from random initial state. A line generator in its own time base
+  `bs_biphase_margin`, `bs_kp_steps`, `bs_wide_window`, `bs_gls_reset` and the lock detector's
+  unit tests `bs_lock_limits` and `bs_lock_random` in Icarus and Verilator (the Icarus runs
+  shorter, each printing what it leaves out), `bs_xinit` from random initial state. A line generator in its own time base
   (real-valued bit period, asynchronous to `clk`, rate offset and steps, jitter, one-clock
   glitches, runs without transitions, dropouts, placed cells with set edge displacements, all
   seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after lock
@@ -506,7 +508,12 @@ Figures (targets of the specification's test plan; each test fails when its targ
   their time, 0 wrong, 0 repeated or skipped, lock within 239.6 bit times at worst (limit
   256). `bs_biphase_margin`, 18,000 placements of three transitions moved 1/8 bit the
   wrong way around one Bi-phase decision at 16 clocks a bit and +-1 %: 163,820 strobes, 0 wrong,
-  0 losses.
+  0 losses. `bs_kp_steps`, 4,950 acquisitions the same way at kp 2, 4 and 5 (ki 2 kp + 2), five
+  codes at their fastest rates, +-1 % and on the rate: 235,761 strobes in lock, 0 wrong, 0
+  repeated or skipped, every acquisition locked within 1,024 bit times (the rule before its kp-4 mend: 1,014 wrong bits at
+  kp 5). `bs_wide_window`, 4,000 acquisitions at W = 64 and 128, each checked for 128 bits in
+  lock: 510,484 strobes, 0 wrong. `bs_lock_limits` and `bs_lock_random` hold the lock detector alone to a
+  clock-for-clock model of "Lock detection", with windows at each bound of the rule.
 - Release 1.0.1's mends, in Verilator: `bs_dropout_margin`, 72 runs of exactly 64 bit times per
   code at a dropout of 65 (NRZ-L and RNRZ-L, +1 %, the opening transition 1/16 to 1/8 bit
   early): 0 losses, 0 bit errors, and each of 8 runs of 65 a loss; Bi-phase at a dropout of 2
@@ -534,31 +541,31 @@ Figures (targets of the specification's test plan; each test fails when its targ
   the payload, its line alone through the bit synchronizer and the frame synchronizer, the
   packet parser and the expander: every recovered count within its code's step (7 rounds,
   896 counts).
-- `make coverage BLOCK=bit_sync`: 46/47 lines (97.9 %), 82/84 branches (97.6 %) of its own RTL,
-  46 of 46 cover points (the specification's "Cover points"); not reached: the kp-4 arm of the
-  mean limit's scaling and the integrate sums' two saturation branches (known issues).
+- `make coverage BLOCK=bit_sync`: 43/43 lines (100 %), 86/88 branches (97.7 %) of its own RTL,
+  49 of 49 cover points (the specification's "Cover points"); not reached: the integrate sums'
+  two saturation branches (known issues).
 - `make formal BLOCK=bit_sync`: six harnesses cut at unit boundaries (line input,
   configuration, lock detector, loop filter, NCO, outputs), every prove task proved unbounded
   (abc pdr; the NCO, the lock detector and the loop filter's frequency-term group by
   k-induction), every cover task reached; the lock detector's cover points that need lock are
   reached on the harness's lock path (task `cover_lock`, depth 72: reset released, `restart`
-  low, a transition in every clock but a judgement's until the first lock); 46 s wall with
-  `make -j2` (`bs_formal_lock` 41 s). The properties are also concurrent SVA in the bound
-  checkers.
+  low, a transition in every clock but a judgement's until the first lock); `bs_formal_lock` 33
+  s. The properties are also concurrent SVA in the bound checkers.
 - `make mutants BLOCK=bit_sync`: 30 drawn faults (15 control, 15 datapath, the `shuf` draw in
   the table's header, carried to the mended RTL's lines), 26 killed by their tests (24 in
   Icarus; M05 in Verilator by the port checker's `a_flip`, M15 by the loop checker's
   `a_cfg_biphase`), 3 proved equivalent by `eqy` (M10, M18, M29), 1 waived (M14; see the known
-  issues); and 12 hand-made faults of the lock rule, the error sample and the counted band
-  (`tests/bit_sync/mutants/handmade.tsv`), all 12 killed, 6 of them only by a bound checker
-  (known issues).
+  issues); and 20 hand-made faults of the lock rule, the error sample, the counted band and the
+  bit decisions (`tests/bit_sync/mutants/handmade.tsv`), all 20 killed: the 12 of the lock rule by
+  the unit test `bs_lock_limits` (Icarus), 5 by other tests' own checks, 3 only by the loop
+  checker (known issues).
 - `make pnr BLOCK=bit_sync` on the released RTL (IHP SG13G2, 20 ns clock, input and output
-  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 15
-  minutes on 3 cores beside other simulations): 5,477 synthesized cells; worst setup slack
-  +9.951 ns (slow) and +12.257 ns (fast), worst hold slack +0.302 ns (slow) and +0.128 ns
-  (fast), 160 hold buffers; 0 of 5,565 signal nets unrouted, 0 violations in the router's DRC
-  report (its own checker on the final database prints 1 marker, not judged); `bs_gls_reset`
-  and `bs_reset` pass on the synthesized netlist (`make gls BLOCK=bit_sync`).
+  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 22
+  minutes on 4 cores beside other simulations): 5,607 synthesized cells; worst setup slack
+  +9.672 ns (slow) and +12.131 ns (fast), worst hold slack +0.305 ns (slow) and +0.130 ns
+  (fast), 148 hold buffers; 0 of 5,654 signal nets unrouted, 0 violations in the router's DRC
+  report (its own checker on the final database prints 2 markers, not judged); `bs_gls_reset`
+  and `bs_reset` pass on the synthesized netlist (`make gls BLOCK=bit_sync`, run by `make pnr`).
 
 ## Shared wrappers
 
@@ -1082,8 +1089,12 @@ port rules of its specification.
   `bs_loop_filter`'s registers by hierarchical name in lemmas (not repeated as SVA), check the
   reset values only formally, and prove the frequency-term group by k-induction (abc pdr
   undecided in 100 s); loss-counter saturation is held by the proof, shown by `bs_counters`.
-- bit synchronizer: `bs_loop_checker` leaves unchecked the frequency update of a transition
-  captured five clocks before a sampling edge, which "Loop filter" specifies as lost.
+- bit synchronizer: the loop checker's frequency update lost at a sampling edge (a transition
+  captured five or six edges before it) is reached in simulation by `bs_rate_restart` alone, and
+  no run reaches an update made after the clear with a shift that the sampling edge changes (the
+  filter harness proves both). Its decision properties skip cells whose samples span a change
+  of code family, and it reads the integrator's decision nets by hierarchical name rather than
+  through the bind file's ports.
 - bit synchronizer: the majority filter gives transitions in consecutive clocks on a line that
   toggles at five captures in a row (outside the rated input); "NCO and bit timing" takes
   transitions two clocks apart, and `bs_formal_line_in` proves the spacing with that exception.
@@ -1101,47 +1112,51 @@ port rules of its specification.
   it at D = 128, 60 and 75 of 960 at D = 256 (none without jitter, none at D = 2, 17 and 65).
   The specification's "D - 1 never" is stated for runs over which the NCO turns R cells, as
   "Runs without transitions" budgets the drift; `bs_dropout_margin` runs D = 65 without jitter.
-- bit synchronizer: the scoreboard re-aligns silently at every lock; `bs_ambiguity_stray`,
-  `bs_settled_lock` and `bs_biphase_margin` also match each strobe in lock to the bit due at its
-  time (the timed monitor), so a decode half a bit off is counted as wrong bits in those three
-  only. `bs_ambiguity_stray`, `bs_restart` and `bs_flip_edges` read the top level's `lk_flip`
+- bit synchronizer: the scoreboard re-aligns silently at every lock and accepts a lag of 0 to 5
+  bits; `bs_codes`, `bs_ambiguity_stray`, `bs_settled_lock`, `bs_biphase_margin`, `bs_kp_steps`
+  and `bs_wide_window` also match each strobe in lock to the bit due at its time (the timed
+  monitor), so a decode half a bit off or a bit a cell late is counted as wrong bits in those
+  only; for the NRZ codes and RNRZ-L its window is 1/2 bit, so it finds a late or early bit only
+  by wrong values on random data. `bs_dropout` and `bs_config_edges` re-align the scoreboard
+  after each still line, so a slip across one is not seen. `bs_ambiguity_stray`, `bs_restart` and `bs_flip_edges` read the top level's `lk_flip`
   (no flip, and the flip requests' timing); the cover points `cp_flip_after_wrap` and
   `cp_flip_after_mid` read the NCO's flip net. `bs_restart` sees a flip after a restart by the
   2-clock phase it makes. `bs_settled_lock` moves the generator's record of bit starts to keep
   its timed checks on the nominal grid while it displaces every edge (it writes the generator's
   internal array).
 - bit synchronizer: the lock rule makes lock later: no lock within the pull-in span (32
-  transitions, about 64 bit times of NRZ data and 21 of Bi-phase at W = 32), and a window
-  refused while its mean error is beyond the limit. A model of the loop at the defaults refuses
-  about 27 % of a settled Bi-phase loop's windows at W = 16 and 3.5 % at W = 32 (computed; the
-  in-phase count refuses a further 2 to 3 %). Probes (Verilator, +-1/8 bit of jitter, 1 %
-  fast, random start) measured Bi-phase-M a mean of 68.3 and a worst of 220.4 bit times over
-  20,000 acquisitions (W = 16: 54.0 and 202.5 over 15,000), RNRZ-L at 8 clocks a bit a mean of
-  128 and a worst of 224 over 40,000 (before the Bi-phase limit was halved; the NRZ rule is
-  unchanged since), NRZ-L without jitter 128.4 and 170.0 over 400: inside 256 but with less
-  room than release 1.0.1 (a worst of 149 in `bs_acquire`). At W = 128 (lock count 102) an
-  earlier probe of the released rule measured up to 257.1 bit times, and at kp 5 (ki 11 to 14)
-  with +-1 % and jitter only 61 to 66 % of acquisitions locked within 400 (not run again); the
-  256-bit target is stated at the defaults only.
+  transitions, about 64 bit times of NRZ data and 21 of Bi-phase at W = 32), a window refused
+  while its mean error is beyond the limit, and from kp 4 a second qualifying window in a row.
+  At the defaults (kp 3, where the rule is release 1.0.1's mended one) `bs_acquire` measures a
+  worst of 166.9 bit times and `bs_settled_lock` 239.6 (limit 256); a model of the loop refuses
+  about 27 % of a settled Bi-phase loop's windows at W = 16 and 3.5 % at W = 32 (computed). From
+  kp 4 `bs_kp_steps` measures means of 225 to 244 bit times (NRZ codes, kp 4) up to 391 to 472
+  (kp 5) and a worst of 876.9 with the line 1 % off; at kp 5 with ki 14 (the top of its range) a
+  probe found most acquisitions not locked within 1,024 bit times; at W = 128 `bs_wide_window`
+  measures up to 346.4. The 256-bit target is stated at the defaults only.
 - bit synchronizer: the lock rule's parts are shown needed unevenly. The pull-in span is what
-  `bs_settled_lock` needs (the released RTL and one with only the decision mend fail it); the
-  mean limit alone did not mend the slip (a probe: windows whose errors ramp through zero pass
-  it), and no test fails without it: the hand-made mutant without it is killed only by the port
-  checker's lock model. It is the only guard of a first window at W = 64 and 128, where the span
-  ends inside the first window; `bs_settled_lock` runs W = 32 only. The Bi-phase limit was
-  halved (1/64 bit at kp 3) after one half-bit slip in about 400,000 acquisitions with every edge
-  from the lock on 1/8 bit early (a lock with a residual of 0.625 % against the 0.59 % the full
-  limit admits); the counts do not separate the two limits (0 in 240,000 Bi-phase acquisitions
-  on each), so the halving rests on the fold-margin argument of "Lock detection". The limit
-  follows kp so that its admitted frequency residual stays the same, and the standing error it
-  admits doubles with each kp step: at kp 5 it equals the whole margin of either family, beyond
-  the recommended range it exceeds it; no test runs kp 4 or 6, where the limit's scaling steps.
-- bit synchronizer: at a dropout of 2, a Bi-phase-M or -S loop acquiring half a bit off has its
-  mid events on the line's boundaries, so a boundary transition jittered either side of its
-  event drops out every few bits, each restarting acquisition and clearing the frequency term;
-  it flips only from a window that completes between two such restarts (`bs_dropout_margin`'s
-  dropout-2 acquisitions lock, the Bi-phase-M one at 247.4 bit times on the fixed seed, limit
-  256: little room).
+  `bs_settled_lock` needs (release 1.0.1's RTL fails it); the second window and the kp-3 limit
+  up to kp 5 are what `bs_kp_steps` needs (the rule before them, whose limit doubled per kp step
+  from kp 4, gave 1,014 wrong bits in 86 of 1,500 acquisitions at kp 5). The mean limit itself is
+  shown needed by no test at the defaults: `bs_settled_lock` and `bs_wide_window` (W = 64 and 128,
+  where the span ends inside the first window) pass without it, and a probe at kp 4, ki 12, W =
+  64 under the earlier rule met 6 of 10,000 acquisitions with wrong bits without it (1 with it).
+  The Bi-phase limit was halved (1/64 bit) after one half-bit slip in about 400,000 acquisitions
+  with every edge from the lock on 1/8 bit early; the counts do not separate the two limits, so
+  the halving rests on the fold-margin argument of "Lock detection". From kp 6, above the
+  recommended gains, the limit is 8 times wider so that the loop locks at all (`bs_rate_restart`
+  at kp 7 fails without it), and the jitter target is not claimed there; kp 6 and 8 to 15 are
+  run by no simulation (the lock harness proves them, its covers reach kp 3 to 6).
+- bit synchronizer: at a dropout of 2, a Bi-phase loop acquiring half a bit off has its counted
+  events on the line's transitions, so a transition jittered either side of its event drops out
+  every few bits, each restarting acquisition and clearing the frequency term; it flips only from
+  a window that completes between two such restarts. `bs_dropout_margin`'s dropout-2
+  acquisitions lock on its fixed seed (Bi-phase-M at 247.4 bit times, limit 256), but a probe
+  over seeds 1 to 400 found locks later than 256 in every Bi-phase code at both rates: 35 to 70
+  seeds of 400 per case, a worst of 1,546.2 bit times (Bi-phase-L, 32 clocks a bit, -1 %), each
+  late one after 8 or more such restarts; the same stimulus at dropout 128 locked within 183.3.
+  The test fails at seed 5 (Verilator). The 256-bit target is stated at the defaults (dropout
+  128).
 - bit synchronizer: the Bi-phase decision's margin (specification, "Bit decision") is shown
   exhaustively only in a model with the NCO at the line's rate and no loop correction inside a
   counted window; the figure for random jitter (0 wrong in 2.7 x 10^9 decisions) is a model's,
@@ -1150,20 +1165,34 @@ port rules of its specification.
 - bit synchronizer: `bs_settled_lock` shows no failure of release 1.0.1 in its RNRZ-L groups (0 of
   20,000; no stimulus lever was found for them), and its Icarus share (a twentieth) is too short
   to show the released rule's failure reliably (1 of 1,550 at the fixed seed).
-- bit synchronizer: six of the twelve hand-made faults (the mean limit dropped, its lower side
-  dropped, the Bi-phase limit at the NRZ figure, either half-bit bound dropped, the band at the
-  clock's own phase) are killed only by the bound checkers, which restate the rule; no test's own
-  check of the bits fails on them (`bs_settled_lock` passes without the mean limit,
-  `bs_biphase_margin` with the band at the clock's phase). No Verilator test runs kp 4, so
-  coverage does not reach the kp-4 arm of the mean limit's scaling and `cp_lock_mean_kp_scaled`
-  rests on `bs_rate_restart` alone; in lock, a lead of -W/4 short of the out-of-phase bound now
-  keeps lock where release 1.0.1 lost it, and no point or test shows that case; no test puts a
-  window's error sum at exactly its limit. The mutation campaign's 120 s limit is shorter than
-  `bs_settled_lock`'s runs, so no row names it.
-- bit synchronizer: `bs_config_edges` times its dropout-0 loss from the hold request, not from
-  the line's last transition (up to 0.3 bit off by reading the generator, against a bound of
-  250 to 262 bit times); `bs_dropout`'s 100-cell run counts the generator's run cells, not the
-  line's still time (equal bits either side lengthen it; a false failure needs 28 of them).
+- bit synchronizer: of the twenty hand-made faults, the twelve of the lock rule fail the lock
+  detector's unit test (`bs_lock_limits`, its own model), but at the top level five of them (the
+  mean limit dropped, its lower side dropped, the Bi-phase limit at the NRZ figure, either
+  half-bit bound dropped) pass the Icarus runs tried on them (`bs_settled_lock`,
+  `bs_ambiguity_stray`) and fail only the port checker, which restates the rule, and one (H14,
+  the previous window's verdict kept across a restart) passes `bs_kp_steps` with the checkers on:
+  no top-level test restarts between two qualifying windows at kp 4 or 5. The band at the clock's
+  own phase (H11), the NRZ tie deciding 1 (H19) and the lost frequency update made (H20) are
+  killed only by the loop checker. No top-level test puts a window's error sum at exactly its limit (the unit test and the
+  lock harness do). The mutation campaign's 120 s limit is shorter than `bs_settled_lock`'s runs,
+  so no row names it.
+- bit synchronizer: `tb_bs_lock`'s Verilator build is the project's longest: 200 s for its
+  first version and 715 s (33 MB of C++) for the final one on this loaded 8-core machine, against
+  about 40 s for `tb_pcm_bit_sync`; its runs take seconds.
+- bit synchronizer: `bs_dropout_idle` checks only that its loss comes no earlier than D - 2 bit
+  times after the line's last transition (no upper bound; it measures 127.8 to 127.9 at D =
+  128); `bs_dropout` and `bs_config_edges` check the specification's bounds.
+- bit synchronizer: outside the rated input, a burst of line transitions closer than the
+  correction delay can carry the NCO's sum below 0 ("NCO and bit timing"): a probe found it at
+  kp 1 with three or more changes two clocks apart (and at kp 2 with changes in consecutive
+  clocks), giving an inserted cell, an extra strobe and `out_clk` phases of one clock; the same
+  bursts can leave a Bi-phase phase below 2^31 after its mid event, where a flip would make no
+  event (reached by a formal cover probe, not by simulation). No checker asserts the sum's sign.
+- bit synchronizer: the Icarus runs of the long tests (`bs_settled_lock`, `bs_jitter`,
+  `bs_counters`, `bs_acquire`, `bs_rates`, `bs_dropout_margin`, `bs_rate_restart`, `bs_glitch`)
+  reach the 600 s wall-clock limit before their cycle watchdogs at Icarus's speed here (about
+  20,000 clocks a second), so a hang there fails `make test` as a time-out and is no kill in
+  `make mutants`.
 - bit synchronizer: at kp 2 / ki 6 (inside the recommended range) a probe at 16 clocks a bit,
   +0.58 % and 1/8 bit of jitter lost lock 2 to 3 times per 10^6 locked bits per Bi-phase code,
   the frequency term swinging to its clamp and the loop slipping half a bit; the jitter target
