@@ -549,8 +549,8 @@ Figures (targets of the specification's test plan; each test fails when its targ
   (abc pdr; the NCO, the lock detector and the loop filter's frequency-term group by
   k-induction), every cover task reached; the lock detector's cover points that need lock are
   reached on the harness's lock path (task `cover_lock`, depth 72: reset released, `restart`
-  low, a transition in every clock but a judgement's until the first lock); `bs_formal_lock` 33
-  s. The properties are also concurrent SVA in the bound checkers.
+  low, a transition in every clock but a judgement's until the first lock); `bs_formal_lock` 51
+  s in the CI run. The properties are also concurrent SVA in the bound checkers.
 - `make mutants BLOCK=bit_sync`: 30 drawn faults (15 control, 15 datapath, the `shuf` draw in
   the table's header, carried to the mended RTL's lines), 26 killed by their tests (24 in
   Icarus; M05 in Verilator by the port checker's `a_flip`, M15 by the loop checker's
@@ -598,15 +598,16 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit eb4a24c, on the 8-core machine:
-16.2 minutes wall; lint, elab, formal (26 harnesses, every prove task proved unbounded, and the
-formatter's `open` task bounded to depth 80, as listed), mutants (seven tables and the hand-made
-faults, each passing) and coverage (every block) pass; `291 passed, 0 failed` (compressor 30,
-counter bank 50, expander 19, formatter 27, frame synchronizer 45, payload 40, bit synchronizer
-53, system 8, common 19). The longest runs: `verilator:bs_rates` 256 s, `verilator:bs_settled_lock`
-249 s, `verilator:bs_counters` 205 s; the longest formal jobs `ff_formal_top` 47 s and
-`bs_formal_lock` 40 s. The commits after eb4a24c change two RTL comments of the bit synchronizer
-(lint and elab run on them) and this README. It was not timed on a 2-core machine.
+`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit b99a8e2, on the 8-core machine
+with one other simulation job beside it: 22.2 minutes wall; lint, elab, formal (26 harnesses,
+every prove task proved unbounded, and the formatter's `open` task bounded to depth 80, as
+listed), mutants (seven tables and the hand-made faults, each passing) and coverage (every
+block) pass; `299 passed, 0 failed` (compressor 30, counter bank 50, expander 19, formatter 27,
+frame synchronizer 45, payload 40, bit synchronizer 61, system 8, common 19). The longest runs:
+`verilator:bs_rates` 298 s, `verilator:bs_settled_lock` 269 s, `verilator:bs_counters` 227 s;
+the longest build `tb_bs_lock` in Verilator, 913 s; the longest formal jobs `bs_formal_lock` 51 s
+and `ff_formal_top` 49 s. The commit after b99a8e2 changes this README only. It was not timed on
+a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -1176,9 +1177,9 @@ port rules of its specification.
   killed only by the loop checker. No top-level test puts a window's error sum at exactly its limit (the unit test and the
   lock harness do). The mutation campaign's 120 s limit is shorter than `bs_settled_lock`'s runs,
   so no row names it.
-- bit synchronizer: `tb_bs_lock`'s Verilator build is the project's longest: 200 s for its
-  first version and 715 s (33 MB of C++) for the final one on this loaded 8-core machine, against
-  about 40 s for `tb_pcm_bit_sync`; its runs take seconds.
+- bit synchronizer: `tb_bs_lock`'s Verilator build is the project's longest: 913 s in the CI
+  run (33 MB of C++ from its directed cases), against about 40 s for `tb_pcm_bit_sync`; its runs
+  take seconds.
 - bit synchronizer: `bs_dropout_idle` checks only that its loss comes no earlier than D - 2 bit
   times after the line's last transition (no upper bound; it measures 127.8 to 127.9 at D =
   128); `bs_dropout` and `bs_config_edges` check the specification's bounds.
