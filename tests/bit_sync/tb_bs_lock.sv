@@ -84,6 +84,16 @@ module tb_bs_lock;
   localparam integer WK_SUM_AT_HI = 6;  // sum L
   localparam integer WK_SUM_AT_LO = 7;  // sum -L
   localparam integer WK_LEAD_SHORT = 8;  // Bi-phase: the lead 2 short of its bound
+  localparam integer WK_BELOW_UNLOCK = 9;  // in phase W/2 - 1 (in lock, below an unlock count W/2)
+  // Planned steps other than a window, and what goes in front of a planned case's steps.
+  localparam integer ST_RESTART = 16;  // restart alone, two clocks after the last check
+  localparam integer ST_HALF_RESTART = 17;  // half a window, then restart
+  localparam integer ST_DROPOUT = 18;  // no transitions until a dropout while acquiring
+  localparam integer LEAD_NONE = 0;
+  localparam integer LEAD_IN = 1;  // push_lead_in
+  localparam integer LEAD_PULL_IN = 2;  // push_pull_in
+  localparam integer PLAN_CASES = 256;
+  localparam integer PLAN_STEPS = 1536;
 
   // ---------------------------------------------------------------- unit under test
   logic        clk;
@@ -183,11 +193,11 @@ module tb_bs_lock;
   logic         pk_flipped;
 
   // Transition queue.
-  logic         q_inph                                                        [0:FIFO_N-1];
-  logic         q_mid                                                         [0:FIFO_N-1];
-  logic  [ 7:0] q_err                                                         [0:FIFO_N-1];
-  int           q_tag                                                         [0:FIFO_N-1];
-  int           q_flags                                                       [0:FIFO_N-1];
+  logic         q_inph                                                        [    0:FIFO_N-1];
+  logic         q_mid                                                         [    0:FIFO_N-1];
+  logic  [ 7:0] q_err                                                         [    0:FIFO_N-1];
+  int           q_tag                                                         [    0:FIFO_N-1];
+  int           q_flags                                                       [    0:FIFO_N-1];
   int           q_head;
   int           q_count;
   int           drv_mode;
@@ -212,21 +222,21 @@ module tb_bs_lock;
 
   // Named expectations: a verdict at a clock (a window's judging clock plus one, or a counted
   // event's clock plus one), checked against the unit's outputs and against the model's.
-  string        exp_name                                                      [ 0:EXP_N-1];
-  int           exp_verdict                                                   [ 0:EXP_N-1];
-  int           exp_cycle                                                     [ 0:EXP_N-1];
-  logic         exp_done                                                      [ 0:EXP_N-1];
+  string        exp_name                                                      [     0:EXP_N-1];
+  int           exp_verdict                                                   [     0:EXP_N-1];
+  int           exp_cycle                                                     [     0:EXP_N-1];
+  logic         exp_done                                                      [     0:EXP_N-1];
   int           exp_count;
   int           exp_next;  // earliest clock of a named check not yet made
 
   // Window under construction.
-  logic         w_inph                                                        [     0:127];
-  logic         w_mid                                                         [     0:127];
-  int           w_err                                                         [     0:127];
-  int           s_val                                                         [     0:127];
-  int           s_min                                                         [     0:127];
-  int           s_max                                                         [     0:127];
-  int           s_perm                                                        [     0:127];
+  logic         w_inph                                                        [         0:127];
+  logic         w_mid                                                         [         0:127];
+  int           w_err                                                         [         0:127];
+  int           s_val                                                         [         0:127];
+  int           s_min                                                         [         0:127];
+  int           s_max                                                         [         0:127];
+  int           s_perm                                                        [         0:127];
 
   // Outputs of the previous clock, the unit's and the model's, for the verdicts.
   logic         d_prev_lock;
@@ -257,6 +267,23 @@ module tb_bs_lock;
   // The window judged before, since the last acquisition restart: judged at all, and qualified.
   logic         m_prev_seen;
   logic         m_prev_ok;
+
+  // Planned cases of the two-window section and their steps.
+  string        pc_name                                                       [0:PLAN_CASES-1];
+  int           pc_code                                                       [0:PLAN_CASES-1];
+  int           pc_kp                                                         [0:PLAN_CASES-1];
+  int           pc_wsel                                                       [0:PLAN_CASES-1];
+  int           pc_unlock                                                     [0:PLAN_CASES-1];
+  int           pc_dropout                                                    [0:PLAN_CASES-1];
+  int           pc_lead                                                       [0:PLAN_CASES-1];
+  int           pc_first                                                      [0:PLAN_CASES-1];
+  int           pc_steps                                                      [0:PLAN_CASES-1];
+  int           ps_kind                                                       [0:PLAN_STEPS-1];
+  int           ps_verdict                                                    [0:PLAN_STEPS-1];
+  int           ps_flags                                                      [0:PLAN_STEPS-1];
+  string        ps_note                                                       [0:PLAN_STEPS-1];
+  int           plan_cases;
+  int           plan_steps;
 
   // Boundary classes reached (bs_lock_random reports them and fails on any never reached).
   localparam integer CL_N = 30;
@@ -1204,15 +1231,25 @@ module tb_bs_lock;
   // The windows in front of a case's test window, so that from kp 4 the window judged before it
   // qualifies (lock count at most W): the pull-in windows, or from W = 64, where there are none and
   // from kp 4 the first window after the restart cannot lock (none judged before it), one such
-  // window.
-  task automatic push_lead_in(input int w, input logic [2:0] code, input string what);
-    push_pull_in(w, code, what);
-    if (pull_in_windows(w) == 0 && two_windows(port_kp())) begin
+  // window; with pull_in_only the pull-in windows alone. One window builder, in the loop (each
+  // task call is inlined by a Verilator build, whose time grows steeply with them).
+  task automatic push_lead_in(input int w, input logic [2:0] code, input string what,
+                              input logic pull_in_only);
+    int n_pull;
+    int n_lead;
+    n_pull = pull_in_windows(w);
+    n_lead = n_pull;
+    if (n_pull == 0 && !pull_in_only && two_windows(port_kp())) n_lead = 1;
+    for (int k = 0; k < n_lead; k++) begin
       make_lockable(w, code, w);
-      push_window(
-          w, V_NONE, $sformatf(
-          "%s: first window after the restart (kp %0d, none judged before it)", what, port_kp()), 0,
-          0);
+      if (n_pull > 0)
+        push_window(w, V_NONE, $sformatf(
+                    "%s: pull-in window %0d (%0d counted)", what, k + 1, (k + 1) * w), 0, 0);
+      else
+        push_window(
+            w, V_NONE, $sformatf(
+            "%s: first window after the restart (kp %0d, none judged before it)", what, port_kp()),
+            0, 0);
     end
   endtask
 
@@ -1225,27 +1262,27 @@ module tb_bs_lock;
     int   n_in;
     int   n_floor;
     int   target;
+    int   lead;
     int   bound;
-    int   at_lead;
     logic biphase;
+    logic exists;
     biphase    = is_biphase(code);
     limit      = mean_limit(biphase, port_kp(), w);
     lock_count = int'(p_lock);
     // A lead of W proves the half only with 2 (W - in phase) + 2 <= W.
     n_floor    = biphase ? w / 2 + 1 : 0;
-    if (n_floor < lock_count) n_floor = lock_count;
-    ok = 1'b0;
+    n_in       = w;
+    target     = 0;
+    lead       = w;
+    exists     = 1'b1;
     case (kind)
       WK_INNER: begin
         what = "qualifies (all in phase, the sum well within)";
-        n_in = w;
-        make_window(w, code, n_in, inner_sum(w, n_in, limit), w, ok);
       end
       WK_AT_COUNT: begin
-        what = $sformatf("qualifies (in phase %0d, at the lock count)", lock_count);
-        n_in = lock_count;
-        if (n_in >= n_floor && n_in <= w)
-          make_window(w, code, n_in, inner_sum(w, n_in, limit), w, ok);
+        what   = $sformatf("qualifies (in phase %0d, at the lock count)", lock_count);
+        n_in   = lock_count;
+        exists = (n_in >= n_floor && n_in <= w);
       end
       WK_SUM_IN_HI, WK_SUM_IN_LO, WK_SUM_AT_HI, WK_SUM_AT_LO: begin
         case (kind)
@@ -1260,38 +1297,43 @@ module tb_bs_lock;
             target,
             limit
         );
+        // As many in phase as the samples allow, at least the lock count.
+        if (n_floor < lock_count) n_floor = lock_count;
         n_in = -1;
         for (int n = w; n >= n_floor && n_in < 0; n--) if (sum_feasible(w, n, target)) n_in = n;
-        if (n_in >= 0) make_window(w, code, n_in, target, w, ok);
+        exists = (n_in >= 0);
       end
       WK_LEAD_AT, WK_LEAD_SHORT: begin
-        n_in    = lock_count;
-        bound   = 2 * (w - n_in) + 2;
-        at_lead = (bound > w / 4) ? bound : w / 4;
-        if (kind == WK_LEAD_SHORT) at_lead = at_lead - 2;
+        n_in  = lock_count;
+        bound = 2 * (w - n_in) + 2;
+        lead  = (bound > w / 4) ? bound : w / 4;
+        if (kind == WK_LEAD_SHORT) lead = lead - 2;
         what = $sformatf(
             "%s (Bi-phase lead %0d, in phase %0d)",
             (kind == WK_LEAD_AT) ? "qualifies, the half proven" : "does not qualify, the half unproven",
-            at_lead,
+            lead,
             n_in
         );
-        if (biphase && n_in <= w && at_lead <= w && at_lead > 0)
-          make_window(w, code, n_in, inner_sum(w, n_in, limit), at_lead, ok);
+        exists = biphase && n_in <= w && lead <= w && lead > 0;
+      end
+      WK_BELOW_UNLOCK: begin
+        n_in = w / 2 - 1;
+        what = $sformatf("in phase %0d, below the unlock count %0d", n_in, int'(p_unlock));
       end
       default: begin
         what = $sformatf("does not qualify (in phase %0d, one short of the lock count)",
                          lock_count - 1);
         n_in = lock_count - 1;
-        if (n_in >= 0 && n_in >= (biphase ? w / 2 + 1 : 0) && n_in < w)
-          make_window(w, code, n_in, inner_sum(w, n_in, limit), w, ok);
+        exists = (n_in >= 0 && n_in >= n_floor && n_in < w);
       end
     endcase
+    ok = 1'b0;
+    if (!exists) return;
+    if (kind != WK_SUM_IN_HI && kind != WK_SUM_IN_LO && kind != WK_SUM_AT_HI &&
+        kind != WK_SUM_AT_LO)
+      target = inner_sum(w, n_in, limit);
+    make_window(w, code, n_in, target, lead, ok);
   endtask
-
-  function automatic logic kind_qualifies(input int kind);
-    return (kind == WK_INNER) || (kind == WK_AT_COUNT) || (kind == WK_SUM_IN_HI) ||
-        (kind == WK_SUM_IN_LO) || (kind == WK_LEAD_AT);
-  endfunction
 
   function automatic string code_name(input logic [2:0] code);
     case (code)
@@ -1374,7 +1416,7 @@ module tb_bs_lock;
             begin_case(name);
             set_ports(int'(code), kp_list[k], wsel, lock_count, rotation % (w + 2), 128);
             acquire();
-            push_lead_in(w, code, name);
+            push_lead_in(w, code, name, 1'b0);
             make_window(w, code, n_in, target, w, ok);
             if (!ok) report_error("bench: window not built");
             push_window(w, verdict, name, 0, 0);
@@ -1458,10 +1500,12 @@ module tb_bs_lock;
     return biphase ? 3'(3 + rotation % 3) : 3'(nrz_codes[rotation%5]);
   endfunction
 
-  // Queues one window of the given kind with its named verdict, W transitions, last_flags on the
-  // W-th; every kind asked for exists at the case's settings, so a failure is a bench error.
+  // Queues the first length transitions of a window of the given kind with its named verdict
+  // (none: -1), last_flags on the last; every kind asked for exists at the case's settings, so a
+  // failure is a bench error.
   task automatic push_judged(input int w, input logic [2:0] code, input int kind, input int verdict,
-                             input string name, input string note, input int last_flags);
+                             input string name, input string note, input int last_flags,
+                             input int length);
     logic  ok;
     string what;
     make_judged(w, code, kind, ok, what);
@@ -1469,7 +1513,82 @@ module tb_bs_lock;
       report_error($sformatf("bench: no window of kind %0d for %s", kind, name));
       return;
     end
-    push_window(w, verdict, $sformatf("%s: %s, %s", name, what, note), last_flags, 0);
+    push_window(length, verdict, $sformatf("%s: %s, %s", name, what, note), last_flags, 0);
+  endtask
+
+  // Cases of the two-window section, planned first and run by one loop, so that the window
+  // builders are called from one place (the Verilator build inlines every task call).
+  task automatic plan_case(input string name, input logic [2:0] code, input int kp, input int wsel,
+                           input int unlock, input int dropout, input int lead);
+    if (plan_cases >= PLAN_CASES) fail_watchdog("bench: too many planned cases");
+    pc_name[plan_cases]    = name;
+    pc_code[plan_cases]    = int'(code);
+    pc_kp[plan_cases]      = kp;
+    pc_wsel[plan_cases]    = wsel;
+    pc_unlock[plan_cases]  = unlock;
+    pc_dropout[plan_cases] = dropout;
+    pc_lead[plan_cases]    = lead;
+    pc_first[plan_cases]   = plan_steps;
+    pc_steps[plan_cases]   = 0;
+    plan_cases             = plan_cases + 1;
+  endtask
+
+  task automatic plan_step(input int kind, input int verdict, input string note, input int flags);
+    if (plan_steps >= PLAN_STEPS) fail_watchdog("bench: too many planned steps");
+    ps_kind[plan_steps]    = kind;
+    ps_verdict[plan_steps] = verdict;
+    ps_note[plan_steps]    = note;
+    ps_flags[plan_steps]   = flags;
+    plan_steps             = plan_steps + 1;
+    pc_steps[plan_cases-1] = pc_steps[plan_cases-1] + 1;
+  endtask
+
+  task automatic run_plan;
+    int          w;
+    int          step;
+    logic        half;
+    logic  [2:0] code;
+    string       name;
+    for (int c = 0; c < plan_cases; c++) begin
+      name = pc_name[c];
+      code = 3'(pc_code[c]);
+      w    = window_of(2'(pc_wsel[c]));
+      begin_case(name);
+      set_ports(pc_code[c], pc_kp[c], pc_wsel[c], w - 2, pc_unlock[c], pc_dropout[c]);
+      acquire();
+      if (pc_lead[c] != LEAD_NONE) push_lead_in(w, code, name, pc_lead[c] == LEAD_PULL_IN);
+      for (int k = 0; k < pc_steps[c]; k++) begin
+        step = pc_first[c] + k;
+        half = (ps_kind[step] == ST_HALF_RESTART);
+        case (ps_kind[step])
+          ST_RESTART: begin
+            run_checks();
+            idle(2);
+            acquire();
+          end
+          ST_DROPOUT: begin
+            run_checks();
+            drv_mode = DRV_HOLD;
+            wait_events(pc_dropout[c]);
+            expect_verdict(cyc, V_DROP_ACQ, $sformatf(
+                           "%s: %0d counted events, dropout", name, pc_dropout[c]));
+            idle(2);
+            drv_mode = DRV_NORMAL;
+          end
+          default: begin
+            // ST_HALF_RESTART: half a window that qualifies, then restart.
+            push_judged(w, code, half ? WK_INNER : ps_kind[step], ps_verdict[step], name,
+                        ps_note[step], ps_flags[step], half ? w / 2 : w);
+            if (half) begin
+              run_checks();
+              acquire();
+            end
+          end
+        endcase
+      end
+      run_checks();
+      end_case();
+    end
   endtask
 
   // The window before ("Lock detection"): from kp 4 a qualifying window past the span gives lock
@@ -1482,26 +1601,35 @@ module tb_bs_lock;
     int          rotation;
     int          n_fail;
     int          n_pass;
-    int          kp_list  [0:3];
-    int          one_list [0:2];
+    int          kp_list    [0:3];
+    int          one_list   [0:2];
     int          n_pull;
-    int          unlock;
-    int          dropout;
     logic  [2:0] code;
-    logic        ok;
     logic        used;
-    int          f;
+    int          n_list;
+    int          n_families;
+    int          n_windows;
+    int          n_variants;
+    int          n_sides;
     string       name;
-    rotation = 0;
+    // Loop bounds held in variables: a Verilator build unrolls a loop with constant bounds.
+    n_families = 2;
+    n_windows  = 4;
+    n_variants = 5;
+    n_sides    = 2;
+    plan_cases = 0;
+    plan_steps = 0;
+    rotation   = 0;
     // Past the span: a window that fails by each term in turn, then a qualifying window (no lock:
     // the window before did not qualify), then another (lock); kp 4 at W = 16, 32 and 64, kp 5 at
     // 16, 32 and 128, kp 6 at 16 and 64, kp 15 at 16.
-    kp_list  = '{4, 5, 6, 15};
-    for (int k = 0; k < 4; k++) begin
+    kp_list    = '{4, 5, 6, 15};
+    n_list     = 4;
+    for (int k = 0; k < n_list; k++) begin
       kp = kp_list[k];
-      for (int family = 0; family < 2; family++) begin
+      for (int family = 0; family < n_families; family++) begin
         kind_lists(family == 1, kp, n_fail, n_pass);
-        for (int wsel = 0; wsel < 4; wsel++) begin
+        for (int wsel = 0; wsel < n_windows; wsel++) begin
           case (kp)
             4:       used = (wsel != 3);
             5:       used = (wsel != 2);
@@ -1514,17 +1642,12 @@ module tb_bs_lock;
             code = pick_code(family == 1, rotation);
             name = $sformatf("two windows %s kp %0d W %0d, the window before fails",
                              code_name(code), kp, w);
-            begin_case(name);
-            set_ports(int'(code), kp, wsel, w - 2, 0, 128);
-            acquire();
-            push_lead_in(w, code, name);
-            push_judged(w, code, WK_SHORT_COUNT + f, V_NONE, name, "past the span: no lock", 0);
-            push_judged(w, code, WK_INNER + rotation % n_pass, V_NONE, name,
-                        "past the span, the window before did not qualify: no lock", 0);
-            push_judged(w, code, WK_INNER + (rotation + 1) % n_pass, V_LOCK, name,
-                        "the window before qualified too: lock", 0);
-            run_checks();
-            end_case();
+            plan_case(name, code, kp, wsel, 0, 128, LEAD_IN);
+            plan_step(WK_SHORT_COUNT + f, V_NONE, "past the span: no lock", 0);
+            plan_step(WK_INNER + rotation % n_pass, V_NONE,
+                      "past the span, the window before did not qualify: no lock", 0);
+            plan_step(WK_INNER + (rotation + 1) % n_pass, V_LOCK,
+                      "the window before qualified too: lock", 0);
             rotation = rotation + 1;
           end
         end
@@ -1534,14 +1657,15 @@ module tb_bs_lock;
     // first. Variant 0: it qualifies (an earlier one at W = 16 fails), and the first window past
     // the span locks. Variant 1: it fails (an earlier one qualifies), no lock from the first past
     // the span, lock from the next.
-    for (int k = 0; k < 2; k++) begin
+    n_list = 2;
+    for (int k = 0; k < n_list; k++) begin
       kp = kp_list[k];
-      for (int family = 0; family < 2; family++) begin
+      for (int family = 0; family < n_families; family++) begin
         kind_lists(family == 1, kp, n_fail, n_pass);
-        for (int wsel = 0; wsel < 2; wsel++) begin
+        for (int wsel = 0; wsel < n_windows / 2; wsel++) begin
           w      = window_of(2'(wsel));
           n_pull = pull_in_windows(w);
-          for (int variant = 0; variant < 2; variant++) begin
+          for (int variant = 0; variant < n_sides; variant++) begin
             code = pick_code(family == 1, rotation);
             name = $sformatf(
                 "two windows %s kp %0d W %0d, the pull-in window before %s",
@@ -1552,24 +1676,20 @@ module tb_bs_lock;
                 w,
                 (variant == 0) ? "qualifies" : "fails"
             );
-            begin_case(name);
-            set_ports(int'(code), kp, wsel, w - 2, 0, 128);
-            acquire();
+            plan_case(name, code, kp, wsel, 0, 128, LEAD_NONE);
             for (int j = 0; j < n_pull; j++) begin
               if ((j == n_pull - 1) == (variant == 0))
-                push_judged(w, code, WK_INNER + (rotation + j) % n_pass, V_NONE, name, $sformatf(
-                            "pull-in window %0d: no lock", j + 1), 0);
+                plan_step(WK_INNER + (rotation + j) % n_pass, V_NONE, $sformatf(
+                          "pull-in window %0d: no lock", j + 1), 0);
               else
-                push_judged(w, code, WK_SHORT_COUNT + (rotation + j) % n_fail, V_NONE, name,
-                            $sformatf("pull-in window %0d: no lock", j + 1), 0);
+                plan_step(WK_SHORT_COUNT + (rotation + j) % n_fail, V_NONE, $sformatf(
+                          "pull-in window %0d: no lock", j + 1), 0);
             end
             if (variant == 1)
-              push_judged(w, code, WK_INNER + (rotation + 1) % n_pass, V_NONE, name,
-                          "first past the span, the pull-in window before failed: no lock", 0);
-            push_judged(w, code, WK_INNER + (rotation + 2) % n_pass, V_LOCK, name,
-                        "past the span, the window before qualified: lock", 0);
-            run_checks();
-            end_case();
+              plan_step(WK_INNER + (rotation + 1) % n_pass, V_NONE,
+                        "first past the span, the pull-in window before failed: no lock", 0);
+            plan_step(WK_INNER + (rotation + 2) % n_pass, V_LOCK,
+                      "past the span, the window before qualified: lock", 0);
             rotation = rotation + 1;
           end
         end
@@ -1578,29 +1698,24 @@ module tb_bs_lock;
     // From W = 64 no pull-in window: the first window after the restart gives lock at kp 0 (read
     // as 1) and 3, none at kp 4 and 5 (no window judged before it), and the second then does.
     kp_list = '{0, 3, 4, 5};
-    for (int wsel = 2; wsel < 4; wsel++) begin
+    n_list  = 4;
+    for (int wsel = 2; wsel < n_windows; wsel++) begin
       w = window_of(2'(wsel));
-      for (int family = 0; family < 2; family++) begin
-        for (int k = 0; k < 4; k++) begin
+      for (int family = 0; family < n_families; family++) begin
+        for (int k = 0; k < n_list; k++) begin
           kp = kp_list[k];
           kind_lists(family == 1, kp, n_fail, n_pass);
           code = pick_code(family == 1, rotation);
           name =
               $sformatf("first window after the restart %s kp %0d W %0d", code_name(code), kp, w);
-          begin_case(name);
-          set_ports(int'(code), kp, wsel, w - 2, 0, 128);
-          acquire();
-          if (two_windows(port_kp())) begin
-            push_judged(w, code, WK_INNER + rotation % n_pass, V_NONE, name,
-                        "none judged before it: no lock", 0);
-            push_judged(w, code, WK_INNER + (rotation + 1) % n_pass, V_LOCK, name,
-                        "the window before qualified: lock", 0);
+          plan_case(name, code, kp, wsel, 0, 128, LEAD_NONE);
+          if (kp >= KP_TWO_WINDOWS) begin
+            plan_step(WK_INNER + rotation % n_pass, V_NONE, "none judged before it: no lock", 0);
+            plan_step(WK_INNER + (rotation + 1) % n_pass, V_LOCK,
+                      "the window before qualified: lock", 0);
           end else begin
-            push_judged(w, code, WK_INNER + rotation % n_pass, V_LOCK, name,
-                        "one window up to kp 3: lock", 0);
+            plan_step(WK_INNER + rotation % n_pass, V_LOCK, "one window up to kp 3: lock", 0);
           end
-          run_checks();
-          end_case();
           rotation = rotation + 1;
         end
       end
@@ -1608,16 +1723,14 @@ module tb_bs_lock;
     // An acquisition restart between two qualifying windows (kp 4 at W = 64, kp 5 at W = 128): the
     // window after it has none before it. Variant 0: restart alone between them; 1: restart after
     // half a window; 2: restart in the judging clock of a window that would lock; 3: a dropout
-    // while acquiring (D = 2); 4: a loss of lock by the unlock count.
-    for (int wsel = 2; wsel < 4; wsel++) begin
+    // while acquiring (D = 2); 4: a loss of lock by the unlock count (W/2).
+    for (int wsel = 2; wsel < n_windows; wsel++) begin
       w  = window_of(2'(wsel));
       kp = (wsel == 2) ? 4 : 5;
-      for (int family = 0; family < 2; family++) begin
+      for (int family = 0; family < n_families; family++) begin
         kind_lists(family == 1, kp, n_fail, n_pass);
-        for (int variant = 0; variant < 5; variant++) begin
-          code    = pick_code(family == 1, rotation);
-          unlock  = (variant == 4) ? w / 2 : 0;
-          dropout = (variant == 3) ? 2 : 128;
+        for (int variant = 0; variant < n_variants; variant++) begin
+          code = pick_code(family == 1, rotation);
           case (variant)
             0:       name = "restart between two qualifying windows";
             1:       name = "restart half a window after a qualifying window";
@@ -1626,51 +1739,27 @@ module tb_bs_lock;
             default: name = "loss of lock, then a qualifying window";
           endcase
           name = $sformatf("%s %s kp %0d W %0d", name, code_name(code), kp, w);
-          begin_case(name);
-          set_ports(int'(code), kp, wsel, w - 2, unlock, dropout);
-          acquire();
-          push_judged(w, code, WK_INNER + rotation % n_pass, V_NONE, name,
-                      "first window after the restart: no lock", 0);
+          plan_case(name, code, kp, wsel, (variant == 4) ? w / 2 : 0, (variant == 3) ? 2 : 128,
+                    LEAD_NONE);
+          plan_step(WK_INNER + rotation % n_pass, V_NONE, "first window after the restart: no lock",
+                    0);
           case (variant)
-            0: begin
-              run_checks();
-              idle(2);
-              acquire();
-            end
-            1: begin
-              make_lockable(w, code, w);
-              push_window(w / 2, -1, "", 0, 0);
-              run_checks();
-              acquire();
-            end
-            2: begin
-              push_judged(w, code, WK_INNER + (rotation + 1) % n_pass, V_RESTART, name,
-                          "restart in its judging clock: no lock", F_RESTART_JUDGE);
-              run_checks();
-            end
-            3: begin
-              run_checks();
-              drv_mode = DRV_HOLD;
-              wait_events(2);
-              expect_verdict(cyc, V_DROP_ACQ, $sformatf("%s: 2 counted events, dropout", name));
-              idle(2);
-              drv_mode = DRV_NORMAL;
-            end
+            0: plan_step(ST_RESTART, -1, "", 0);
+            1: plan_step(ST_HALF_RESTART, -1, "", 0);
+            2:
+            plan_step(WK_INNER + (rotation + 1) % n_pass, V_RESTART,
+                      "restart in its judging clock: no lock", F_RESTART_JUDGE);
+            3: plan_step(ST_DROPOUT, -1, "", 0);
             default: begin
-              push_judged(w, code, WK_INNER + (rotation + 1) % n_pass, V_LOCK, name,
-                          "the window before qualified: lock", 0);
-              make_window(w, code, w / 2 - 1, inner_sum(
-                          w, w / 2 - 1, mean_limit(is_biphase(code), port_kp(), w)), w, ok);
-              push_window(w, V_LOSS, $sformatf(
-                          "%s: in phase %0d, below the unlock count: loss", name, w / 2 - 1), 0, 0);
+              plan_step(WK_INNER + (rotation + 1) % n_pass, V_LOCK,
+                        "the window before qualified: lock", 0);
+              plan_step(WK_BELOW_UNLOCK, V_LOSS, "in lock: loss", 0);
             end
           endcase
-          push_judged(w, code, WK_INNER + (rotation + 2) % n_pass, V_NONE, name,
-                      "first window since the acquisition restart: no lock", 0);
-          push_judged(w, code, WK_INNER + (rotation + 3) % n_pass, V_LOCK, name,
-                      "the window before qualified: lock", 0);
-          run_checks();
-          end_case();
+          plan_step(WK_INNER + (rotation + 2) % n_pass, V_NONE,
+                    "first window since the acquisition restart: no lock", 0);
+          plan_step(WK_INNER + (rotation + 3) % n_pass, V_LOCK, "the window before qualified: lock",
+                    0);
           rotation = rotation + 1;
         end
       end
@@ -1678,32 +1767,26 @@ module tb_bs_lock;
     // Up to kp 3 one window: a qualifying window past the span after one that fails (the failing
     // term in turn) gives lock, at kp 3 for every W, at kp 0 (read as 1) and 2 at W = 32.
     one_list = '{3, 0, 2};
-    for (int k = 0; k < 3; k++) begin
+    n_list   = 3;
+    for (int k = 0; k < n_list; k++) begin
       kp = one_list[k];
-      for (int family = 0; family < 2; family++) begin
+      for (int family = 0; family < n_families; family++) begin
         kind_lists(family == 1, kp, n_fail, n_pass);
-        for (int wsel = 0; wsel < 4; wsel++) begin
+        for (int wsel = 0; wsel < n_windows; wsel++) begin
           if (k > 0 && wsel != 1) continue;
           w = window_of(2'(wsel));
-          begin
-            code = pick_code(family == 1, rotation);
-            f = rotation % n_fail;
-            name = $sformatf("one window %s kp %0d W %0d, the window before fails", code_name(code),
-                             kp, w);
-            begin_case(name);
-            set_ports(int'(code), kp, wsel, w - 2, 0, 128);
-            acquire();
-            push_pull_in(w, code, name);
-            push_judged(w, code, WK_SHORT_COUNT + f, V_NONE, name, "past the span: no lock", 0);
-            push_judged(w, code, WK_INNER + rotation % n_pass, V_LOCK, name,
-                        "up to kp 3 the window before plays no part: lock", 0);
-            run_checks();
-            end_case();
-            rotation = rotation + 1;
-          end
+          code = pick_code(family == 1, rotation);
+          name = $sformatf("one window %s kp %0d W %0d, the window before fails", code_name(code),
+                           kp, w);
+          plan_case(name, code, kp, wsel, 0, 128, LEAD_PULL_IN);
+          plan_step(WK_SHORT_COUNT + rotation % n_fail, V_NONE, "past the span: no lock", 0);
+          plan_step(WK_INNER + rotation % n_pass, V_LOCK,
+                    "up to kp 3 the window before plays no part: lock", 0);
+          rotation = rotation + 1;
         end
       end
     end
+    run_plan();
   endtask
 
   // In-phase count at the lock count and one below it while acquiring; at the unlock count and
@@ -1740,7 +1823,7 @@ module tb_bs_lock;
           set_ports(int'(code), 3 + rotation % 3, wsel, count, 0, 128);
           limit = mean_limit(family == 1, p_kp, w);
           acquire();
-          push_lead_in(w, code, name);
+          push_lead_in(w, code, name, 1'b0);
           short_pushed = 1'b0;
           if (count >= 1 && count - 1 <= w) begin
             n_in = count - 1;
@@ -2328,6 +2411,9 @@ module tb_bs_lock;
     limit = mean_limit(cf_biphase, cf_kp_shift, w);
     count = m_locked ? int'(cf_unlock_count) : int'(cf_lock_count);
     focus = urand(23, 0);
+    // From kp 4, after a window that did not qualify, half the time one that does: an edge window
+    // then follows a qualifying one often enough to be decisive.
+    if (two_windows(cf_kp_shift) && !m_locked && !m_prev_ok && urand(1, 0) == 1) focus = 20;
     if (focus >= 20) begin
       // Every term met, so that from kp 4 qualifying windows come in pairs as well as alone.
       n_in = w - urand(w / 8, 0);
