@@ -1030,10 +1030,14 @@ test                    what it does
 ``bs_lock_limits``      ``bs_lock`` alone against a model of this section, clock for clock:
                         windows at the lock rule's exact bounds (error sums at L - 1, L, L + 1
                         and their negatives per family and kp arm, the pull-in span's edge, the
-                        lock and unlock counts, the half-bit margin and out-of-phase bound), the
+                        lock and unlock counts, the half-bit margin and out-of-phase bound, from
+                        kp 4 the window before: qualifying or not, a pull-in window, none after
+                        a restart, and each kind of restart between two qualifying windows), the
                         dropout at D - 1 and D events, restarts and dropouts at a judging clock
 ``bs_lock_random``      ``bs_lock`` alone against the same model, random legal stimulus biased to
-                        the bounds
+                        the bounds; fails if one of its boundary classes (sums near the limit,
+                        counts and leads at their bounds, the window before from kp 4) is never
+                        reached
 ``bs_xinit``            Verilator, random initial state: lock and every bit after it
 ``bs_gls_reset``        every output known after reset from X (Icarus), also on the netlist
 ======================  ==========================================================================
