@@ -606,9 +606,9 @@ block) pass; `299 passed, 0 failed` (compressor 30, counter bank 50, expander 19
 frame synchronizer 45, payload 40, bit synchronizer 61, system 8, common 19). The longest runs:
 `verilator:bs_rates` 298 s, `verilator:bs_settled_lock` 269 s, `verilator:bs_counters` 227 s;
 the longest build `tb_bs_lock` in Verilator, 913 s; the longest formal jobs `bs_formal_lock` 51 s
-and `ff_formal_top` 49 s. The commits after b99a8e2 change this README and `tb_bs_lock.sv` (its
-tests run again in Icarus and Verilator, its hand-made faults run again). It was not timed on a
-2-core machine.
+and `ff_formal_top` 49 s. Run again on commit 603b6f2 (the unit bench's faster-building
+version): rc 0, `299 passed, 0 failed`, `tb_bs_lock`'s Verilator build 427 s. The commits after
+it change the specification's test plan and this README. It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -1179,10 +1179,9 @@ port rules of its specification.
   lock harness do). The mutation campaign's 120 s limit is shorter than `bs_settled_lock`'s runs,
   so no row names it.
 - bit synchronizer: `tb_bs_lock`'s Verilator build is the project's longest: 913 s in the CI
-  run of b99a8e2 (33 MB of C++: Verilator inlines each task call of its directed cases), 270 s
-  for the version after it, which builds its two-window cases from one planned loop (beside CI
-  jobs on this machine, not timed in CI), against about 40 s for `tb_pcm_bit_sync`; its runs take
-  seconds.
+  run of b99a8e2 (33 MB of C++: Verilator inlines each task call of its directed cases) and 427
+  s in that of 603b6f2, whose two-window cases are built from one planned loop (its older sections
+  still inline every call), against about 40 s for `tb_pcm_bit_sync`; its runs take seconds.
 - bit synchronizer: `bs_dropout_idle` checks only that its loss comes no earlier than D - 2 bit
   times after the line's last transition (no upper bound; it measures 127.8 to 127.9 at D =
   128); `bs_dropout` and `bs_config_edges` check the specification's bounds.
