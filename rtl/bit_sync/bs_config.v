@@ -1,7 +1,8 @@
 // bs_config.v: PCM bit synchronizer configuration registers.
 // Samples every cfg field at each acquisition restart, clamps the increment to
-// the code's rate range and extends the integral shift by the increment's
-// leading zeros, so the integral gain is one fraction of the bit rate.
+// the code's rate range and extends the integral shifts (acquiring, and in lock
+// with its floor) by the increment's leading zeros, so the integral gain is one
+// fraction of the bit rate.
 
 module bs_config (
     input  wire        clk,
@@ -24,6 +25,7 @@ module bs_config (
     output wire [31:0] cf_freq_limit,
     output wire [ 3:0] cf_kp_shift,
     output wire [ 4:0] cf_ki_shift,
+    output wire [ 4:0] cf_ki_lock_shift,
     output wire [ 1:0] cf_lock_window,
     output wire [ 7:0] cf_lock_count,
     output wire [ 7:0] cf_unlock_count,
@@ -37,6 +39,7 @@ module bs_config (
   reg     [  BS_GAIN_W-1:0] cf_kp_q;
   reg     [  BS_GAIN_W-1:0] cf_ki_q;
   reg     [ BS_SHIFT_W-1:0] cf_ki_eff_q;
+  reg     [ BS_SHIFT_W-1:0] cf_ki_lock_q;
   reg     [BS_WINSEL_W-1:0] cf_window_q;
   reg     [   BS_WIN_W-1:0] cf_lock_count_q;
   reg     [   BS_WIN_W-1:0] cf_unlock_count_q;
@@ -48,6 +51,9 @@ module bs_config (
   reg     [ BS_PHASE_W-1:0] cf_inc_c;
   reg     [ BS_SHIFT_W-1:0] cf_lead_zeros_c;
   wire    [   BS_SHIFT_W:0] cf_ki_sum_c;
+  wire    [ BS_SHIFT_W-1:0] cf_ki_floor_c;
+  wire    [ BS_SHIFT_W-1:0] cf_ki_locked_c;
+  wire    [   BS_SHIFT_W:0] cf_ki_lock_sum_c;
   integer                   i;
 
   always @* begin
@@ -83,7 +89,12 @@ module bs_config (
     end
   end
 
-  assign cf_ki_sum_c = {1'b0, cf_lead_zeros_c} + {2'b00, cf_ki_q};
+  assign cf_ki_sum_c      = {1'b0, cf_lead_zeros_c} + {2'b00, cf_ki_q};
+  // In lock the integral shift is held at or above its floor for the sampled kp ("Loop filter":
+  // the frequency term's jitter wander within the defaults'); kp + 14 is at most 29, the floor 14.
+  assign cf_ki_floor_c    = ({1'b0, cf_kp_q} + BS_KI_LOCK_BASE) >> 1;
+  assign cf_ki_locked_c   = ({1'b0, cf_ki_q} > cf_ki_floor_c) ? {1'b0, cf_ki_q} : cf_ki_floor_c;
+  assign cf_ki_lock_sum_c = {1'b0, cf_lead_zeros_c} + {1'b0, cf_ki_locked_c};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,6 +103,7 @@ module bs_config (
       cf_kp_q           <= BS_KP_MIN;
       cf_ki_q           <= {BS_GAIN_W{1'b0}};
       cf_ki_eff_q       <= {BS_SHIFT_W{1'b0}};
+      cf_ki_lock_q      <= {BS_SHIFT_W{1'b0}};
       cf_window_q       <= {BS_WINSEL_W{1'b0}};
       cf_lock_count_q   <= {BS_WIN_W{1'b0}};
       cf_unlock_count_q <= {BS_WIN_W{1'b0}};
@@ -111,6 +123,8 @@ module bs_config (
       // only the update of a transition captured four edges before a sampling
       // edge, made after the clear, meets the old shift: one integrator step.
       cf_ki_eff_q <= cf_ki_sum_c[BS_SHIFT_W] ? BS_SHIFT_MAX : cf_ki_sum_c[BS_SHIFT_W-1:0];
+      cf_ki_lock_q <= cf_ki_lock_sum_c[BS_SHIFT_W] ? BS_SHIFT_MAX :
+          cf_ki_lock_sum_c[BS_SHIFT_W-1:0];
     end
   end
 
@@ -121,6 +135,7 @@ module bs_config (
   assign cf_freq_limit = cf_inc_q >> BS_CLAMP_SHIFT;
   assign cf_kp_shift = cf_kp_q;
   assign cf_ki_shift = cf_ki_eff_q;
+  assign cf_ki_lock_shift = cf_ki_lock_q;
   assign cf_lock_window = cf_window_q;
   assign cf_lock_count = cf_lock_count_q;
   assign cf_unlock_count = cf_unlock_count_q;

@@ -1,7 +1,8 @@
 // bs_loop_filter.v: PCM bit synchronizer phase detector and loop filter.
 // The NCO phase at each transition is the phase error (folded onto the half bit
 // for Bi-phase); a proportional shift of it steps the phase once, an integral
-// shift of it moves the frequency term, which is clamped to the capture range.
+// shift of it moves the frequency term, which is clamped to the capture range;
+// in lock the integral shift is the sampled one held at its floor.
 // Each transition goes to the lock detector classed, with a coarse error sample.
 
 module bs_loop_filter (
@@ -14,9 +15,12 @@ module bs_loop_filter (
     input  wire        cf_biphase,
     input  wire [ 3:0] cf_kp_shift,
     input  wire [ 4:0] cf_ki_shift,
+    input  wire [ 4:0] cf_ki_lock_shift,
     input  wire [31:0] cf_freq_limit,
     // Acquisition restart: the frequency term starts again from zero
     input  wire        lk_restart,
+    // Lock state: the integral shift in lock
+    input  wire        lk_locked,
     // Corrections to the NCO
     output wire [31:0] lf_pcorr,
     output wire [31:0] lf_freq,
@@ -45,6 +49,7 @@ module bs_loop_filter (
   wire [  BS_ERR_W-1:0] lf_err_sample_c;
   wire [BS_PHASE_W-1:0] lf_err_inv_c;
   wire [BS_PHASE_W-1:0] lf_pshift_c;
+  wire [BS_SHIFT_W-1:0] lf_ki_sel_c;
   wire [BS_PHASE_W-1:0] lf_ishift_c;
   wire [  BS_PHASE_W:0] lf_freq_sum_c;
   wire [  BS_PHASE_W:0] lf_low_limit_c;
@@ -67,7 +72,10 @@ module bs_loop_filter (
   // -(e >>> s) taken as ~e >>> s: one unit of bias, no carry chain.
   assign lf_err_inv_c = ~lf_err_q;
   assign lf_pshift_c = $signed(lf_err_inv_c) >>> cf_kp_shift;
-  assign lf_ishift_c = $signed(lf_err_inv_c) >>> cf_ki_shift;
+  // In lock a smaller integral gain: at kp 2 the acquisition's Ki lets edge jitter swing the
+  // frequency term to its clamp, and the phase then slips half a bit past the Bi-phase fold.
+  assign lf_ki_sel_c = lk_locked ? cf_ki_lock_shift : cf_ki_shift;
+  assign lf_ishift_c = $signed(lf_err_inv_c) >>> lf_ki_sel_c;
 
   assign lf_freq_sum_c = {lf_freq_q[BS_PHASE_W-1], lf_freq_q} +
       {lf_icorr_q[BS_PHASE_W-1], lf_icorr_q};

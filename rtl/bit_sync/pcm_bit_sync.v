@@ -41,6 +41,7 @@ module pcm_bit_sync (
   wire [31:0] cf_freq_limit;
   wire [ 3:0] cf_kp_shift;
   wire [ 4:0] cf_ki_shift;
+  wire [ 4:0] cf_ki_lock_shift;
   wire [ 1:0] cf_lock_window;
   wire [ 7:0] cf_lock_count;
   wire [ 7:0] cf_unlock_count;
@@ -100,6 +101,7 @@ module pcm_bit_sync (
       .cf_freq_limit   (cf_freq_limit),
       .cf_kp_shift     (cf_kp_shift),
       .cf_ki_shift     (cf_ki_shift),
+      .cf_ki_lock_shift(cf_ki_lock_shift),
       .cf_lock_window  (cf_lock_window),
       .cf_lock_count   (cf_lock_count),
       .cf_unlock_count (cf_unlock_count),
@@ -107,21 +109,23 @@ module pcm_bit_sync (
   );
 
   bs_loop_filter u_loop_filter (
-      .clk          (clk),
-      .rst_n        (rs_rst_n),
-      .li_edge      (li_edge),
-      .nc_phase     (nc_phase),
-      .cf_biphase   (cf_biphase),
-      .cf_kp_shift  (cf_kp_shift),
-      .cf_ki_shift  (cf_ki_shift),
-      .cf_freq_limit(cf_freq_limit),
-      .lk_restart   (lk_restart),
-      .lf_pcorr     (lf_pcorr),
-      .lf_freq      (lf_freq),
-      .lf_tr_valid  (lf_tr_valid),
-      .lf_tr_inphase(lf_tr_inphase),
-      .lf_tr_mid    (lf_tr_mid),
-      .lf_tr_err    (lf_tr_err)
+      .clk             (clk),
+      .rst_n           (rs_rst_n),
+      .li_edge         (li_edge),
+      .nc_phase        (nc_phase),
+      .cf_biphase      (cf_biphase),
+      .cf_kp_shift     (cf_kp_shift),
+      .cf_ki_shift     (cf_ki_shift),
+      .cf_ki_lock_shift(cf_ki_lock_shift),
+      .cf_freq_limit   (cf_freq_limit),
+      .lk_restart      (lk_restart),
+      .lk_locked       (stat_lock),
+      .lf_pcorr        (lf_pcorr),
+      .lf_freq         (lf_freq),
+      .lf_tr_valid     (lf_tr_valid),
+      .lf_tr_inphase   (lf_tr_inphase),
+      .lf_tr_mid       (lf_tr_mid),
+      .lf_tr_err       (lf_tr_err)
   );
 
   bs_nco u_nco (
