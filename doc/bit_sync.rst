@@ -178,8 +178,9 @@ field                  legal                                       out of range
                        needs two qualifying windows, from 6 the
                        mean limit is 8 times wider
                        (`Lock detection`_)
-``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4)  effective shift capped at
-                                                                   31
+``cfg_ki_shift``       0 to 15 (recommended 2 kp + 1 to 2 kp + 4;  effective shift capped at
+                       in lock at least ceil((kp + 13) / 2),       31
+                       `Loop filter`_)
 ``cfg_lock_window``    0 to 3: W = 16, 32, 64, 128                 (none)
 ``cfg_lock_count``     0 to W (0: the in-phase count never         above W: never locks
                        refuses; lock still needs the mean error    and never flips
@@ -339,7 +340,9 @@ Loop filter
 Per transition, with ``e`` the error above::
 
    p     = -(e >>> kp)                          proportional: a one-time phase step
-   f    := clamp(f - (e >>> (ki + L)), inc/64)  integral: the frequency term
+   f    := clamp(f - (e >>> (k + L)), inc/64)   integral: the frequency term
+   k     = ki                                   acquiring (stat_lock 0)
+   k     = max(ki, ceil((kp + 13) / 2))         in lock (stat_lock 1)
    L     = number of leading zeros of inc       (2^L < 2^32/inc <= 2^(L+1))
 
 ``>>>`` is an arithmetic shift; ``-(x >>> s)`` is taken as ``~x >>> s`` (one
@@ -348,22 +351,33 @@ multiply, no divide: two barrel shifts and two adds, plus the clamp compare.
 Pipeline: ``e`` is read in the ``li_edge`` clock and registered; both shifts
 take the next clock; ``p`` is added to ``phase`` in the clock after that (two
 clocks after the transition's), ``f`` is updated at the same edge and reaches
-the NCO's step one clock later. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
+the NCO's step one clock later. The integral shift is the in-lock one when
+``stat_lock`` is 1 in the clock in which the shifts are taken: for a
+transition captured at ``E`` (`Line input`_), the clock after ``E+4``. So the
+W-th transition of the window that gives lock (``stat_lock`` rises at its
+``E+6``, `Lock detection`_) and the one after it, if captured at ``E+1``, still
+take the acquiring shift, and one captured at ``E+2`` or later the in-lock
+shift; after a loss (``stat_lock`` falls at its own edge) every shift is the
+acquiring one again. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
 m = ``inc >> 6``: the capture range is +-1/64 = +-1.5625 % of the programmed
 rate (the targets need +-1 %).
 At a sampling edge the frequency update of a transition already in the
 pipeline may be lost or made after the clear; its phase step is applied. With
 ``X`` the sampling edge and ``E`` the transition's capture edge (`Line
 input`_): for E = X-6 and X-5 the update is lost; for E = X-4 it is made at
-X+2, after the clear, with the integral shift of the configuration before
-``X`` (the shift follows each sample by one clock).
+X+2, after the clear, with the acquiring integral shift of the configuration
+before ``X`` (both shifts follow each sample by one clock, and ``stat_lock`` is
+0 from ``X``).
 The integral shift gets ``L`` added so that the integral gain is the same
 fraction of the bit rate at every rate: ``f`` is added in every clock, i.e.
 N = 2^32/inc times per bit, so per bit its effect is
 
 ::
 
-   Ki = N x 2^-(ki+L)   with   2^-ki < Ki <= 2^(1-ki)
+   Ki = N x 2^-(k+L)    with   2^-k < Ki <= 2^(1-k)
+
+(``k`` = ``ki`` while acquiring; the loop equations below are written with
+``ki`` for it.)
 
 The proportional gain Kp = 2^-kp needs no such scaling: its step is a phase.
 
@@ -419,6 +433,49 @@ families. A 64-bit run that starts 2 sigma out drifts 0.2 bit, which the
 at 3 sigma on a line at 8 clocks per bit; the run target is therefore tested
 without jitter, and lower gains (ki 10) are the setting for runs on a jittery
 line.
+
+Integral shift in lock. With zeta wn = D Kp / 2 the estimate above is
+
+::
+
+   sigma_F = Ki x 0.072 / sqrt(Kp)
+
+the same for both code families: it grows with Ki and, at a given Ki, with
+the proportional gain. At kp 2 the bottom of the recommended ki range gives
+far more than the defaults: Ki = 2^-4 (ki 5 at f_clk/16) gives 0.9 % rms, so
+jitter alone carries the frequency term across most of its +-1.56 % clamp
+within a few windows, and a term 2 % off the line's rate holds a standing
+phase error of 2 % / (D Kp) = 0.053 bit for random Bi-phase. Beside the
+rated jitter (1/8 bit) and half a clock of rounding (1/32 bit at 16 clocks
+a bit), that leaves 1/24 bit to the fold of the Bi-phase detector at 1/4
+bit, which the phase's own jitter-driven wander crosses; past the fold a
+transition pulls the wrong way and moves ``f`` by Ki x 1/4 bit (at ki 5 as
+much as the clamp), and the NCO slips half a bit. For the NRZ codes the
+same wander drifts a run without transitions by 2 % a bit.
+
+So in lock the integral shift is held at ``ceil((kp + 13) / 2)`` or above:
+with Ki <= 2^(1-k) that keeps Ki / sqrt(Kp), and with it sigma_F, at or
+below the defaults' 2^-7 / sqrt(2^-3) (0.16 % rms), on which the jitter and
+run budgets of this section are worked out. Acquisition keeps the
+programmed ki, whose pull-in and lock times are those of the recommended
+range. The floor changes the shift only where ki is below it; of the
+recommended settings, those of kp 2 (ki 5 to 7 run as 8 in lock) and kp 3 /
+ki 7 (as 8):
+
+==========  ==============  ==========================  ===============
+kp          floor in lock   recommended ki              changed in lock
+==========  ==============  ==========================  ===============
+1           7               (below the range)           ki < 7
+2           8               5 to 8                      5, 6, 7
+3           8               7 to 10                     7
+4           9               9 to 12                     none
+5           9               11 to 14                    none
+6 to 15     10 to 14        (above the range)           ki < floor
+==========  ==============  ==========================  ===============
+
+The floor and ``L`` are added in ``bs_config`` from the sampled ``kp`` and
+``ki``, capped at 31 like the acquiring shift, and follow each sample by one
+clock; the loop filter selects between the two by ``stat_lock``.
 
 Bit decision
 ============
@@ -667,6 +724,7 @@ Lock detection
   counted at its own edge).
 * ``stat_lock_losses`` counts losses of lock (LOCKED to ACQUIRE other than by
   ``restart``), saturating at 65,535; only reset clears it.
+* In LOCKED the loop filter takes the in-lock integral shift (`Loop filter`_).
 
 Why the mean limit and the pull-in span: a loop whose frequency term lags
 the line by a rate error d - F (`Loop filter`_) holds a standing phase error
