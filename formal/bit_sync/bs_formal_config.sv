@@ -1,7 +1,8 @@
 // bs_formal_config.sv: formal harness for bs_config from reset, every input free (the sampling
-// edge included). Proves the specification's "Configuration" and "Reset and restart": each field
-// is taken only at a sampling edge, with its clamp, the integral shift is ki plus the increment's
-// leading zeros (capped at 31) and the frequency clamp is inc/64.
+// edge included). Proves the specification's "Configuration", "Loop filter" and "Reset and restart":
+// each field is taken only at a sampling edge, with its clamp, the integral shifts are ki and in
+// lock max(ki, ceil((kp + 13) / 2)), each plus the increment's leading zeros (capped at 31), and
+// the frequency clamp is inc/64.
 module bs_formal_config (
     input wire        clk,
     input wire        rst_n,
@@ -23,6 +24,7 @@ module bs_formal_config (
   wire [31:0] cf_freq_limit;
   wire [ 3:0] cf_kp_shift;
   wire [ 4:0] cf_ki_shift;
+  wire [ 4:0] cf_ki_lock_shift;
   wire [ 1:0] cf_lock_window;
   wire [ 7:0] cf_lock_count;
   wire [ 7:0] cf_unlock_count;
@@ -46,6 +48,7 @@ module bs_formal_config (
       .cf_freq_limit   (cf_freq_limit),
       .cf_kp_shift     (cf_kp_shift),
       .cf_ki_shift     (cf_ki_shift),
+      .cf_ki_lock_shift(cf_ki_lock_shift),
       .cf_lock_window  (cf_lock_window),
       .cf_lock_count   (cf_lock_count),
       .cf_unlock_count (cf_unlock_count),
@@ -72,7 +75,18 @@ module bs_formal_config (
   wire    [31:0] fv_inc_in;
   wire           fv_biphase;
   reg     [ 5:0] fv_ki_sum;
+  // In lock: the floor ceil((kp + 13) / 2) of the sampled kp, the larger of it and ki, and that
+  // plus L before and after the cap at 31.
+  wire    [ 4:0] fv_kp_plus_13;
+  wire    [ 4:0] fv_ki_floor;
+  wire    [ 4:0] fv_ki_locked;
+  reg     [ 5:0] fv_ki_lock_uncapped;
+  wire    [ 5:0] fv_ki_lock_sum;
+  // A sample taken and no sampling edge at the last edge: both shifts show the sampled values.
+  reg            fv_load_prev_q;
+  wire           fv_shifts_settled;
   integer        i;
+  integer        j;
 
   assign fv_code_in = (cfg_line_code == BS_CODE_RESERVED) ? BS_CODE_NRZL : cfg_line_code;
   assign fv_biphase_in = fv_code_in == BS_CODE_BIPHL || fv_code_in == BS_CODE_BIPHM ||
@@ -92,6 +106,20 @@ module bs_formal_config (
     end
     if (fv_ki_sum > 6'd31) fv_ki_sum = 6'd31;
   end
+
+  assign fv_kp_plus_13 = {1'b0, fv_kp_q} + 5'd13;
+  assign fv_ki_floor   = fv_kp_plus_13 / 5'd2 + {4'd0, fv_kp_plus_13[0]};
+  assign fv_ki_locked  = ({1'b0, fv_ki_q} >= fv_ki_floor) ? {1'b0, fv_ki_q} : fv_ki_floor;
+  always @(*) begin
+    fv_ki_lock_uncapped = {1'b0, fv_ki_locked};
+    for (j = 0; j < 32; j = j + 1) begin
+      if (fv_inc_q[j]) fv_ki_lock_uncapped = {1'b0, fv_ki_locked} + 6'd31 - j[5:0];
+    end
+  end
+  assign fv_ki_lock_sum = (fv_ki_lock_uncapped > 6'd31) ? 6'd31 : fv_ki_lock_uncapped;
+
+  always @(posedge clk) fv_load_prev_q <= lk_cfg_load;
+  assign fv_shifts_settled = fv_loaded_q && !fv_load_prev_q;
 
   // The first clock is in reset; after it rst_n is free (reset in operation).
   reg fv_first = 1'b1;
@@ -144,6 +172,13 @@ module bs_formal_config (
     // The integral shift follows the sampled increment one clock later.
     if (rst_n && fv_loaded_q && !$past(lk_cfg_load)) begin
       a_ki : assert ({1'b0, cf_ki_shift} == fv_ki_sum);
+      a_ki_lock : assert ({1'b0, cf_ki_lock_shift} == fv_ki_lock_sum);
+    end
+    // In the clock after a sampling edge both shifts are still those of the configuration before
+    // it (a loop-filter update made after the clear takes the old shift).
+    if (rst_n && $past(rst_n) && $past(fv_loaded_q) && $past(lk_cfg_load)) begin
+      a_ki_before : assert ({1'b0, cf_ki_shift} == $past(fv_ki_sum));
+      a_ki_lock_before : assert ({1'b0, cf_ki_lock_shift} == $past(fv_ki_lock_sum));
     end
   end
 
@@ -154,6 +189,17 @@ module bs_formal_config (
       c_inc_high_nrz : cover (cf_inc == 32'h2000_0000 && !cf_biphase);
       c_code_reserved : cover ($past(lk_cfg_load) && $past(cfg_line_code) == BS_CODE_RESERVED);
       c_ki_capped : cover (fv_loaded_q && !$past(lk_cfg_load) && cf_ki_shift == 5'd31);
+      // The in-lock shift: raised to the floor above ki, ki above the floor, and the cap at 31
+      // reached by the in-lock shift where the acquiring one is below it.
+      c_ki_lock_floor :
+      cover (fv_shifts_settled && fv_ki_floor > {1'b0, fv_ki_q} && cf_ki_lock_shift != cf_ki_shift &&
+             cf_ki_lock_shift != 5'd31);
+      c_ki_lock_above_floor :
+      cover (fv_shifts_settled && {1'b0, fv_ki_q} > fv_ki_floor && cf_ki_lock_shift == cf_ki_shift &&
+             cf_ki_lock_shift != 5'd31);
+      c_ki_lock_capped :
+      cover (fv_shifts_settled && fv_ki_lock_uncapped > 6'd31 && cf_ki_lock_shift == 5'd31 &&
+             cf_ki_shift != 5'd31);
       c_dropout_256 : cover (fv_loaded_q && cf_dropout_bits == 9'd256);
       c_held : cover (fv_loaded_q && !$past(lk_cfg_load) && $past(cfg_lock_count) != cf_lock_count);
     end

@@ -14,6 +14,7 @@ module bs_filter_lock_pair (
     input  wire        cf_biphase,
     input  wire [ 3:0] cf_kp_shift,
     input  wire [ 4:0] cf_ki_shift,
+    input  wire [ 4:0] cf_ki_lock_shift,
     input  wire [31:0] cf_freq_limit,
     input  wire [ 1:0] cf_lock_window,
     input  wire [ 7:0] cf_lock_count,
@@ -32,22 +33,25 @@ module bs_filter_lock_pair (
   wire       lf_tr_mid;
   wire [7:0] lf_tr_err;
 
+  // The integral shift in lock follows the lock detector's verdict, as at the top level.
   bs_loop_filter u_loop_filter (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .li_edge      (li_edge),
-      .nc_phase     (nc_phase),
-      .cf_biphase   (cf_biphase),
-      .cf_kp_shift  (cf_kp_shift),
-      .cf_ki_shift  (cf_ki_shift),
-      .cf_freq_limit(cf_freq_limit),
-      .lk_restart   (lk_restart),
-      .lf_pcorr     (lf_pcorr),
-      .lf_freq      (lf_freq),
-      .lf_tr_valid  (lf_tr_valid),
-      .lf_tr_inphase(lf_tr_inphase),
-      .lf_tr_mid    (lf_tr_mid),
-      .lf_tr_err    (lf_tr_err)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .li_edge         (li_edge),
+      .nc_phase        (nc_phase),
+      .cf_biphase      (cf_biphase),
+      .cf_kp_shift     (cf_kp_shift),
+      .cf_ki_shift     (cf_ki_shift),
+      .cf_ki_lock_shift(cf_ki_lock_shift),
+      .cf_freq_limit   (cf_freq_limit),
+      .lk_restart      (lk_restart),
+      .lk_locked       (stat_lock),
+      .lf_pcorr        (lf_pcorr),
+      .lf_freq         (lf_freq),
+      .lf_tr_valid     (lf_tr_valid),
+      .lf_tr_inphase   (lf_tr_inphase),
+      .lf_tr_mid       (lf_tr_mid),
+      .lf_tr_err       (lf_tr_err)
   );
 
   bs_lock u_lock (
