@@ -1,6 +1,6 @@
 // bs_bind.sv: attaches the bit synchronizer's checkers to its top level by its ports, the nets
-// between its units, the NCO's step register and the integrator's running sum; compiled in
-// the Verilator builds only.
+// between its units, the NCO's step register, the loop filter's selected integral shift and the
+// integrator's running sum; compiled in the Verilator builds only.
 bind pcm_bit_sync bs_port_checker u_bs_port_checker (
     .clk             (clk),
     .rs_rst_n        (rs_rst_n),
@@ -48,6 +48,7 @@ bind pcm_bit_sync bs_loop_checker u_bs_loop_checker (
     .cf_code         (cf_code),
     .cf_kp_shift     (cf_kp_shift),
     .cf_ki_shift     (cf_ki_shift),
+    .cf_ki_lock_shift(cf_ki_lock_shift),
     .cf_lock_count   (cf_lock_count),
     .cf_unlock_count (cf_unlock_count),
     .cf_dropout_bits (cf_dropout_bits),
@@ -58,6 +59,7 @@ bind pcm_bit_sync bs_loop_checker u_bs_loop_checker (
     .nc_mid          (nc_mid),
     .lf_pcorr        (lf_pcorr),
     .lf_freq         (lf_freq),
+    .lf_ki_sel       (u_loop_filter.lf_ki_sel_c),
     .lf_tr_valid     (lf_tr_valid),
     .lf_tr_inphase   (lf_tr_inphase),
     .lf_tr_mid       (lf_tr_mid),

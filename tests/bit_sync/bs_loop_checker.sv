@@ -1,8 +1,9 @@
 // bs_loop_checker.sv: bound checker of pcm_bit_sync's loop, from the specification (Verilator
-// builds): the filtered level and its transitions, the sampled configuration, the phase equation
-// and flip rule, one mid event and one wrap per cell, the detector's classes and error samples, the
-// steps, the frequency term (clamp, updates at sampling edges), the decision band, the counted
-// samples and decisions, lock after a full window and the pull-in span: formal properties as SVA.
+// builds): the filtered level and its transitions, the sampled configuration and both integral
+// shifts, the phase equation and flip rule, one mid event and one wrap per cell, the detector's
+// classes and error samples, the steps, the frequency term (clamp, shift by stat_lock, updates at
+// sampling edges), the decision band, the counted samples and decisions, lock after a full window
+// and the pull-in span: formal properties as SVA.
 
 // verilator coverage_off
 module bs_loop_checker (
@@ -23,6 +24,7 @@ module bs_loop_checker (
     input logic [ 2:0] cf_code,
     input logic [ 3:0] cf_kp_shift,
     input logic [ 4:0] cf_ki_shift,
+    input logic [ 4:0] cf_ki_lock_shift,
     input logic [ 7:0] cf_lock_count,
     input logic [ 7:0] cf_unlock_count,
     input logic [ 8:0] cf_dropout_bits,
@@ -33,6 +35,7 @@ module bs_loop_checker (
     input logic        nc_mid,
     input logic [31:0] lf_pcorr,
     input logic [31:0] lf_freq,
+    input logic [ 4:0] lf_ki_sel,
     input logic        lf_tr_valid,
     input logic        lf_tr_inphase,
     input logic        lf_tr_mid,
@@ -168,7 +171,15 @@ module bs_loop_checker (
   logic [ 2:0] ck_code_in;
   logic [31:0] ck_inc_max_in;
   logic [31:0] ck_inc_in;
+  logic [ 5:0] ck_lead_zeros;
   logic [ 5:0] ck_ki_sum;
+  logic [ 5:0] ck_ki_floor;
+  logic [ 5:0] ck_ki_locked;
+  logic [ 5:0] ck_ki_lock_sum;
+  // Both integral shifts of the configuration one clock before: each follows the sample by one
+  // clock ("Loop filter").
+  logic [ 4:0] ck_ki_before;
+  logic [ 4:0] ck_ki_lock_before;
 
   always_comb begin
     ck_code_in = (cfg_line_code == CODE_RESERVED) ? CODE_NRZL : cfg_line_code;
@@ -176,28 +187,38 @@ module bs_loop_checker (
                      ck_code_in == CODE_BIPHS) ? INC_MAX_BIPHASE : INC_MAX_NRZ;
     ck_inc_in     = (cfg_nco_inc < INC_MIN) ? INC_MIN :
         (cfg_nco_inc > ck_inc_max_in) ? ck_inc_max_in : cfg_nco_inc;
-    // ki plus L, the leading zeros of the sampled increment, capped at 31.
-    ck_ki_sum = {2'b00, ck_ki};
+    // L, the leading zeros of the sampled increment; the acquiring shift ki + L, capped at 31.
+    ck_lead_zeros = 6'd0;
     for (int i = 0; i < 32; i++) begin
-      if (ck_inc[i]) ck_ki_sum = {2'b00, ck_ki} + 6'd31 - 6'(i);
+      if (ck_inc[i]) ck_lead_zeros = 6'd31 - 6'(i);
     end
+    ck_ki_sum = {2'b00, ck_ki} + ck_lead_zeros;
     if (ck_ki_sum > 6'd31) ck_ki_sum = 6'd31;
+    // The in-lock shift max(ki, ceil((kp + 13) / 2)) + L, capped at 31, from the sampled kp.
+    ck_ki_floor    = ({2'b00, ck_kp} + 6'd13) / 6'd2 + ({2'b00, ck_kp} + 6'd13) % 6'd2;
+    ck_ki_locked   = ({2'b00, ck_ki} > ck_ki_floor) ? {2'b00, ck_ki} : ck_ki_floor;
+    ck_ki_lock_sum = ck_ki_locked + ck_lead_zeros;
+    if (ck_ki_lock_sum > 6'd31) ck_ki_lock_sum = 6'd31;
   end
 
   always_ff @(posedge clk or negedge rs_rst_n) begin
     if (!rs_rst_n) begin
-      ck_code         <= CODE_NRZL;
-      ck_inc          <= INC_MIN;
-      ck_kp           <= 4'd1;
-      ck_ki           <= 4'd0;
-      ck_window_sel   <= 2'd0;
-      ck_lock_count   <= 8'd0;
-      ck_unlock_count <= 8'd0;
-      ck_dropout      <= 9'd0;
-      ck_loaded       <= 1'b0;
-      ck_load_prev    <= 1'b0;
+      ck_code           <= CODE_NRZL;
+      ck_inc            <= INC_MIN;
+      ck_kp             <= 4'd1;
+      ck_ki             <= 4'd0;
+      ck_window_sel     <= 2'd0;
+      ck_lock_count     <= 8'd0;
+      ck_unlock_count   <= 8'd0;
+      ck_dropout        <= 9'd0;
+      ck_loaded         <= 1'b0;
+      ck_load_prev      <= 1'b0;
+      ck_ki_before      <= 5'd0;
+      ck_ki_lock_before <= 5'd0;
     end else begin
-      ck_load_prev <= lk_restart;
+      ck_load_prev      <= lk_restart;
+      ck_ki_before      <= ck_ki_sum[4:0];
+      ck_ki_lock_before <= ck_ki_lock_sum[4:0];
       if (lk_restart) begin
         ck_loaded       <= 1'b1;
         ck_code         <= ck_code_in;
@@ -229,6 +250,10 @@ module bs_loop_checker (
   a_cfg_ki :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_loaded && !ck_load_prev |->
                    {1'b0, cf_ki_shift} == ck_ki_sum);
+  // The in-lock integral shift, its floor from the sampled kp, follows the sample one clock later.
+  a_cfg_ki_lock :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |->
+                   cf_ki_lock_shift == ck_ki_lock_before);
 
   // ---------------------------------------------------------------- NCO
   // phase(k+1) = (phase(k) + inc + f(k) + p(k) + flip(k) x 2^31) mod 2^32, inc + f reaching the
@@ -375,10 +400,11 @@ module bs_loop_checker (
   logic        ck_mid_class;
   logic [32:0] ck_freq_sum;
   logic [31:0] ck_freq_next;
-  // The integral shift of the configuration one clock before (the shift follows each sample by one
-  // clock): the shifts of a transition captured four edges before a sampling edge, taken in the
-  // clock after that edge, use the configuration before it.
-  logic [ 4:0] ck_ki_before;
+  // The integral shift taken in this clock: the in-lock one when stat_lock is 1, the acquiring one
+  // otherwise, each of the configuration one clock before. The shifts of a transition captured
+  // four edges before a sampling edge, taken in the clock after that edge, use the configuration
+  // before it, and the acquiring shift (stat_lock is 0 from that edge).
+  logic [ 4:0] ck_ki_taken;
 
   always_comb begin
     // e: the phase, signed (NRZ codes, RNRZ-L), or its bits 30 to 0 as a signed 31-bit number.
@@ -389,7 +415,8 @@ module bs_loop_checker (
         ($signed(ck_err) >= -32'sh4000_0000 && $signed(ck_err) < 32'sh4000_0000);
     // Mid: the phase from 1/4 to 3/4 bit; boundary otherwise.
     ck_mid_class = nc_phase >= 32'h4000_0000 && nc_phase < 32'hC000_0000;
-    // f := clamp(f - (e >>> (ki + L)), inc/64), the shift of -e taken as ~e >>> s.
+    ck_ki_taken = stat_lock ? ck_ki_lock_before : ck_ki_before;
+    // f := clamp(f - (e >>> (k + L)), inc/64), the shift of -e taken as ~e >>> s.
     ck_freq_sum = {lf_freq[31], lf_freq} + {ck_ishift2[31], ck_ishift2};
     ck_freq_next = ($signed(ck_freq_sum) > $signed({1'b0, cf_freq_limit})) ?
         cf_freq_limit : ($signed(ck_freq_sum) < -$signed({1'b0, cf_freq_limit})) ? -cf_freq_limit :
@@ -408,7 +435,6 @@ module bs_loop_checker (
       ck_restart3   <= 1'b0;
       ck_restarted  <= 1'b0;
       ck_freq_next3 <= 32'd0;
-      ck_ki_before  <= 5'd0;
     end else begin
       ck_edge1 <= li_edge;
       ck_edge2 <= ck_edge1;
@@ -416,12 +442,11 @@ module bs_loop_checker (
       if (li_edge) ck_err1 <= ck_err;
       // p = -(e >>> kp), the shift of -e taken as ~e >>> kp.
       ck_pstep2     <= 32'($signed(~ck_err1) >>> cf_kp_shift);
-      ck_ishift2    <= 32'($signed(~ck_err1) >>> ck_ki_before);
+      ck_ishift2    <= 32'($signed(~ck_err1) >>> ck_ki_taken);
       ck_restart2   <= lk_restart;
       ck_restart3   <= ck_restart2;
       ck_restarted  <= lk_restart;
       ck_freq_next3 <= ck_freq_next;
-      ck_ki_before  <= ck_ki_sum[4:0];
     end
   end
 
@@ -451,8 +476,9 @@ module bs_loop_checker (
   // At a sampling edge X, with E the transition's capture edge: for E = X-6 (its update due at X)
   // and E = X-5 (due at X+1, its shift clock the sampling edge's) the update is lost, so f holds its
   // cleared value over X+1 (ck_restart3: the clock after X+1); for E = X-4 it is made at X+2, after
-  // the clear, with the integral shift of the configuration before X (a_freq_value, the shift the
-  // checker's own, taken one clock after each sample).
+  // the clear, with the acquiring integral shift of the configuration before X (a_freq_value, the
+  // shift the checker's own, taken one clock after each sample; a_unlocked_after_sampling:
+  // stat_lock is 0 in the clock in which that transition's shifts are taken).
   a_freq_lost :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && ck_restart3 && !ck_restarted |->
                    lf_freq == $past(
@@ -461,10 +487,18 @@ module bs_loop_checker (
   a_freq_value :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up && !ck_restarted && ck_edge3 &&
                    !ck_restart3 |-> lf_freq == ck_freq_next3);
-  // The integral shift the loop filter takes is ki + L of the configuration one clock before (from
-  // the first sampling edge on: no transition reaches the shifts before it).
+  // The acquiring integral shift is ki + L of the configuration one clock before (from the first
+  // sampling edge on: no transition reaches the shifts before it).
   a_ki_shift_follows :
   assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |-> cf_ki_shift == ck_ki_before);
+  // The loop filter's select, by stat_lock of the same clock, checked in every clock: on a rated
+  // line a transition's shifts fall in the clock just after stat_lock changes only next to a
+  // restart or a dropout, so the frequency term alone would seldom show a select a clock late.
+  a_ki_shift_taken :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_up |-> lf_ki_sel == ck_ki_taken);
+  // stat_lock is 0 in the clock after a sampling edge: the late update of E = X-4 is acquiring.
+  a_unlocked_after_sampling :
+  assert property (@(posedge clk) disable iff (!rs_rst_n) ck_restarted |-> !stat_lock);
 
   // The error sample for the lock detector: e in units of 1/128 of the detector's half range
   // (2^-8 bit NRZ, 2^-9 bit Bi-phase), truncated toward minus infinity, taken with the phase and
