@@ -2352,6 +2352,9 @@ module tb_pcm_bit_sync;
   `include "bs_kp_tests.svh"
   // Acquisitions at windows of 64 and 128 transitions, every strobe in lock checked (bs_wide_window).
   `include "bs_window_tests.svh"
+  // Long runs in lock at every recommended kp and ki with the rated jitter (bs_gain_jitter and its
+  // kp-2 runs bs_gain_jitter_ki5, _ki6, _ki7).
+  `include "bs_gain_tests.svh"
 
   // ---------------------------------------------------------------- main
   initial begin : main
@@ -2460,6 +2463,10 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_biphase_margin") limit = BIPHASE_MARGIN_CYCLES;
     else if (tb_test == "bs_kp_steps") limit = KP_STEPS_CYCLES;
     else if (tb_test == "bs_wide_window") limit = WIDE_WINDOW_CYCLES;
+    else if (tb_test == "bs_gain_jitter_ki5" || tb_test == "bs_gain_jitter_ki6" ||
+             tb_test == "bs_gain_jitter_ki7")
+      limit = GAIN_KP2_CYCLES;
+    else if (tb_test == "bs_gain_jitter") limit = GAIN_PAIRS_CYCLES;
     if (limit == 0) begin
       $display("ERROR: unknown test %s", tb_test);
       tb_fail("unknown_test");
@@ -2493,6 +2500,10 @@ module tb_pcm_bit_sync;
     else if (tb_test == "bs_biphase_margin") run_bs_biphase_margin();
     else if (tb_test == "bs_kp_steps") run_bs_kp_steps();
     else if (tb_test == "bs_wide_window") run_bs_wide_window();
+    else if (tb_test == "bs_gain_jitter_ki5") run_bs_gain_jitter(0, 0);
+    else if (tb_test == "bs_gain_jitter_ki6") run_bs_gain_jitter(1, 1);
+    else if (tb_test == "bs_gain_jitter_ki7") run_bs_gain_jitter(2, 2);
+    else if (tb_test == "bs_gain_jitter") run_bs_gain_jitter(GJ_LONG_PAIRS, GJ_PAIRS - 1);
     if (!tb_finished) begin
       $display("INFO: %0d cases, %0d output bits checked, worst lock %0.1f bit times", tb_cases,
                tb_total_checked, tb_worst_lock);

@@ -18,7 +18,8 @@ TESTS_tb_pcm_bit_sync  := bs_codes bs_rates bs_offset bs_acquire bs_jitter bs_gl
     bs_dropout bs_ambiguity bs_outclk bs_restart bs_reset bs_config bs_counters bs_lock_edges \
     bs_freq_clamp bs_low_clamp bs_dropout_idle bs_config_edges bs_dropout_margin \
     bs_ambiguity_stray bs_flip_edges bs_rate_restart bs_settled_lock bs_biphase_margin \
-    bs_kp_steps bs_wide_window
+    bs_kp_steps bs_wide_window bs_gain_jitter_ki5 bs_gain_jitter_ki6 bs_gain_jitter_ki7 \
+    bs_gain_jitter
 CHECKERS_tb_pcm_bit_sync := $(BS_T)/bs_port_checker.sv $(BS_T)/bs_loop_checker.sv $(BS_T)/bs_bind.sv
 CHECKERS_tb_bs_gls_reset := $(CHECKERS_tb_pcm_bit_sync)
 # The lock detector alone against a model of "Lock detection", window by window.
@@ -32,7 +33,9 @@ XTESTS_tb_pcm_bit_sync := bs_xinit
 PERF_bit_sync := verilator/bs_codes verilator/bs_rates verilator/bs_offset verilator/bs_acquire \
     verilator/bs_jitter verilator/bs_glitch verilator/bs_long_run verilator/bs_dropout \
     verilator/bs_outclk verilator/bs_settled_lock verilator/bs_biphase_margin \
-    verilator/bs_kp_steps verilator/bs_wide_window
+    verilator/bs_kp_steps verilator/bs_wide_window \
+    verilator/bs_gain_jitter_ki5 verilator/bs_gain_jitter_ki6 verilator/bs_gain_jitter_ki7 \
+    verilator/bs_gain_jitter
 # bs_reset checks the netlist against the line generator's bits; bs_gls_reset checks every output
 # known after reset from X. The block has no parameters, so no GLS_PARAMS_.
 GLS_TESTS_bit_sync := bs_gls_reset bs_reset
