@@ -919,7 +919,9 @@ programmed rate, every code
 lock within 256 bit times of the first bit of random data   ``bs_acquire`` (perf)
 no bit error and no slip with random edge jitter up to      ``bs_jitter``,
 +-1/8 bit                                                   ``bs_biphase_margin``,
-                                                            ``bs_settled_lock``
+                                                            ``bs_settled_lock``,
+                                                            ``bs_gain_jitter`` and
+                                                            its kp-2 runs
 no bit error and no slip with isolated one-clock glitches   ``bs_glitch``
 (NRZ codes at 16 or more clocks per bit)
 once locked, 64 bits without a transition at +-1 % offset:  ``bs_long_run``
@@ -1085,6 +1087,15 @@ test                    what it does
                         window and offset (Icarus 10), each checked for 128 bits in lock by the
                         timed monitor: no wrong bit, none repeated or skipped, lock within 8 W
                         bit times
+``bs_gain_jitter``      every recommended (kp, ki), 16 pairs, in four runs: ``bs_gain_jitter_ki5``,
+                        ``_ki6`` and ``_ki7`` (kp 2 with that ki) and ``bs_gain_jitter`` (the
+                        other 13); the other settings the defaults; every code at its fastest
+                        rate, the line at +-1 % (at kp 2 also +0.58 % and on the rate), random
+                        data, +-1/8 bit of jitter; one acquisition a group, then 40,000 bits in
+                        lock at kp 2, 5,000 elsewhere (Icarus 4,000 at ki 5, 500 at ki 6 and 7,
+                        100 at the other pairs with the line 1 % fast only): every strobe in lock
+                        matched by its time; no wrong bit, none repeated or skipped, no loss of
+                        lock, lock within 16,384 bit times (lock times printed)
 ``bs_lock_limits``      ``bs_lock`` alone against a model of this section, clock for clock:
                         windows at the lock rule's exact bounds (error sums at L - 1, L, L + 1
                         and their negatives per family and kp arm, the pull-in span's edge, the
@@ -1101,12 +1112,16 @@ test                    what it does
 ======================  ==========================================================================
 
 The bound checkers (Verilator builds) assert: ``bs_loop_checker``: the
-filtered level and its transitions, the sampled configuration with its clamps,
-the phase equation with its flip rule (a flip only at the second edge after
+filtered level and its transitions, the sampled configuration with its clamps
+and both integral shifts (ki + L, and in lock max(ki, ceil((kp + 13) / 2)) +
+L, each capped at 31 and following the sample by one clock), the phase equation with its flip rule (a flip only at the second edge after
 an event, its event two edges after the one before it, none at or after a
 restart until requested again), the NCO's step register, one mid event and
 one wrap per cell, the detector's classes and error samples, the proportional
-step, the frequency term's update and clamp, the decision band (bits 30..29 of
+step, the frequency term's update and clamp (with the in-lock shift when
+``stat_lock`` is 1 in the clock in which the shifts are taken; the loop
+filter's selection checked in every clock, and ``stat_lock`` 0 in the clock
+after a sampling edge), the decision band (bits 30..29 of
 (phase[30:0] + step[31:1]) mod 2^31, computed by the checker and compared with
 ``nc_phase_band``) and the samples the integrator's sum takes by it, lock only
 after a full window and more than 32 transitions after the restart;
@@ -1288,8 +1303,12 @@ widths are the design's own.
      - ``bs_config``
      - each field taken only at a sampling edge, with its clamp (code 7 read as 0, inc to
        2^13 .. 2^29 or 2^28, kp 0 read as 1, dropout 0 read as 256); clamp limit inc/64;
-       integral shift ki + L capped at 31, one clock after the sample
-     - both clamps of inc, code 7, ki capped, dropout 256, a port change held off
+       integral shift ki + L capped at 31, one clock after the sample; the in-lock shift
+       max(ki, ceil((kp + 13) / 2)) + L capped at 31, one clock after the sample; in the clock
+       after a sample both shifts those of the configuration before it
+     - both clamps of inc, code 7, ki capped, dropout 256, a port change held off, the
+       in-lock shift raised to the floor above ki, ki above the floor (the two shifts equal),
+       the in-lock shift capped at 31 with the acquiring one below
      - sampling edge free
    * - ``bs_formal_lock``
      - ``bs_lock``
@@ -1340,16 +1359,21 @@ widths are the design's own.
      - error and in-phase and mid classes of each transition, and its 8-bit error sample
        (``e >>> 24`` for the NRZ codes, ``e >>> 23`` for Bi-phase, with the ``li_edge``
        clock's code); ``p = -(e >>> kp)`` two clocks after the transition, zero otherwise;
-       ``f`` cleared at a sampling edge, updated to clamp(f - (e >>> (ki + L)), inc/64) at
-       the step's edge, held otherwise; ``|f| <= inc/64`` always; at a sampling edge ``X`` the
-       updates of E = X-6 and X-5 lost (f held over X+1), that of E = X-4 made at X+2 with the
-       shift of the configuration before X; the integral shift following the configuration
-       by one clock (the harness's own ki + L)
+       ``f`` cleared at a sampling edge, updated to clamp(f - (e >>> (k + L)), inc/64) at
+       the step's edge, k = ki when ``lk_locked`` (``stat_lock``) was 0 in the clock in which
+       the shifts were taken and max(ki, ceil((kp + 13) / 2)) when it was 1, held otherwise;
+       ``|f| <= inc/64`` always; at a sampling edge ``X`` the updates of E = X-6 and X-5 lost
+       (f held over X+1), that of E = X-4 made at X+2 with the shifts of the configuration
+       before X (the acquiring one, ``stat_lock`` being 0 from X: ``bs_formal_lock``); both
+       integral shifts following the configuration by one clock (the harness's own ki + L and
+       max(ki, ceil((kp + 13) / 2)) + L, capped at 31)
      - f at both clamps, a Bi-phase step, an in-phase mid transition, an error sample of each
        sign in each code family, a transition read at a sampling edge that changes the family,
-       an update lost at a sampling edge, an update made after the clear
-     - transitions and phase free; the first edge after reset is a sampling edge; the
-       frequency group by k-induction
+       an update lost at a sampling edge, an update made after the clear, an update with each
+       integral shift where the other would give another term, ``lk_locked`` rising and
+       falling between two transitions in flight one clock apart
+     - transitions, phase and ``lk_locked`` free; the first edge after reset is a sampling
+       edge; the frequency group by k-induction
    * - ``bs_formal_nco``
      - ``bs_nco``
      - the phase equation with the step register and the flip rule (a flip only at the second
