@@ -34,7 +34,7 @@ Block diagram
         | li_level         | li_edge      +-----+----------------------------+
         |        +---------v----------------+   | cf_* (to every unit)
         |        | bs_loop_filter  phase    |<--+
-        |        |  detector (fold), P and  |
+        |        |  detector (fold), P and  |<-- stat_lock (the in-lock I shift)
         |        |  I shifts, clamped f     |------------------+ lf_tr_valid,
         |        +---+----------+-----------+                  | lf_tr_inphase,
         |            | lf_pcorr | lf_freq                      | lf_tr_mid,
@@ -67,12 +67,14 @@ unit                    job
 ======================  ==============================================================
 ``pcm_bit_sync``        top level: ports, instances and wiring only
 ``bs_config``           the sampled configuration: clamps, the code class, the integral
-                        shift extended by the increment's leading zeros, the clamp limit
+                        shifts (acquiring, and in lock held at its floor) extended by the
+                        increment's leading zeros, the clamp limit
 ``bs_line_in``          line synchronizer (``wp_sync_bit``), 3-sample majority filter,
                         transition detector
 ``bs_loop_filter``      phase detector (the NCO phase at each transition, folded onto the
                         half bit for Bi-phase), proportional and integral terms as
-                        shifts, the frequency term and its clamp; per transition, the
+                        shifts (the integral one chosen by ``stat_lock``), the frequency
+                        term and its clamp; per transition, the
                         in-phase and half-bit class flags and an 8-bit error sample
                         (``lf_tr_err``) for the lock detector
 ``bs_nco``              32-bit phase accumulator, its step (increment plus frequency
@@ -353,12 +355,14 @@ take the next clock; ``p`` is added to ``phase`` in the clock after that (two
 clocks after the transition's), ``f`` is updated at the same edge and reaches
 the NCO's step one clock later. The integral shift is the in-lock one when
 ``stat_lock`` is 1 in the clock in which the shifts are taken: for a
-transition captured at ``E`` (`Line input`_), the clock after ``E+4``. So the
-W-th transition of the window that gives lock (``stat_lock`` rises at its
-``E+6``, `Lock detection`_) and the one after it, if captured at ``E+1``, still
-take the acquiring shift, and one captured at ``E+2`` or later the in-lock
-shift; after a loss (``stat_lock`` falls at its own edge) every shift is the
-acquiring one again. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
+transition captured at ``E`` (`Line input`_), the clock after ``E+4``. So, with ``E`` the
+capture edge of the W-th transition of the window that gives lock
+(``stat_lock`` rises at its ``E+6``, `Lock detection`_), that transition and
+one captured at ``E+1`` (only in the majority filter's five-capture exception,
+`Line input`_) take the acquiring shift, and one captured at ``E+2`` or later
+the in-lock shift. ``stat_lock`` falls at the edge that finds a loss, and the
+acquisition restart an edge later clears ``f``, so no in-lock update outlives
+the lock. ``clamp(x, m)`` limits ``x`` to ``-m .. +m``,
 m = ``inc >> 6``: the capture range is +-1/64 = +-1.5625 % of the programmed
 rate (the targets need +-1 %).
 At a sampling edge the frequency update of a transition already in the
@@ -428,7 +432,9 @@ residual is a few hundredths of a percent. Edge jitter makes the frequency
 term wander around the offset (each transition moves it by Ki x e): with
 +-1/8 bit of uniform jitter (0.072 bit rms) the estimate is sigma_F^2 = Ki^2
 x 0.072^2 x D / (2 zeta wn), about 0.16 % rms at the defaults for both code
-families. A 64-bit run that starts 2 sigma out drifts 0.2 bit, which the
+families (an upper estimate: the linear loop's steady state is 1/sqrt(2) of
+it, D Ki^2 x 0.072^2 / (4 zeta wn), 0.11 % at the defaults; the budget below
+keeps the larger figure). A 64-bit run that starts 2 sigma out drifts 0.2 bit, which the
 1/2-bit budget still holds beside the jitter of the run's last edge, but not
 at 3 sigma on a line at 8 clocks per bit; the run target is therefore tested
 without jitter, and lower gains (ki 10) are the setting for runs on a jittery
@@ -438,20 +444,21 @@ Integral shift in lock. With zeta wn = D Kp / 2 the estimate above is
 
 ::
 
-   sigma_F = Ki x 0.072 / sqrt(Kp)
+   sigma_F = Ki x 0.072 / sqrt(Kp)        (linear loop: Ki x 0.072 / sqrt(2 Kp))
 
-the same for both code families: it grows with Ki and, at a given Ki, with
-the proportional gain. At kp 2 the bottom of the recommended ki range gives
-far more than the defaults: Ki = 2^-4 (ki 5 at f_clk/16) gives 0.9 % rms, so
-jitter alone carries the frequency term across most of its +-1.56 % clamp
-within a few windows, and a term 2 % off the line's rate holds a standing
-phase error of 2 % / (D Kp) = 0.053 bit for random Bi-phase. Beside the
-rated jitter (1/8 bit) and half a clock of rounding (1/32 bit at 16 clocks
-a bit), that leaves 1/24 bit to the fold of the Bi-phase detector at 1/4
-bit, which the phase's own jitter-driven wander crosses; past the fold a
-transition pulls the wrong way and moves ``f`` by Ki x 1/4 bit (at ki 5 as
-much as the clamp), and the NCO slips half a bit. For the NRZ codes the
-same wander drifts a run without transitions by 2 % a bit.
+the same for both code families: it grows with Ki and, at a given Ki, as the
+proportional gain falls. At kp 2 the bottom of the recommended ki range gives
+far more than the defaults: Ki = 2^-4 (ki 5 at f_clk/16) gives 0.9 % rms by
+the estimate (0.64 % for the linear loop), so jitter alone carries the
+frequency term across most of its +-1.56 % clamp within a few windows, and a
+term 2 % off the line's rate holds a standing phase error of 2 % / (D Kp) =
+0.053 bit for random Bi-phase at kp 2. Beside the rated jitter (1/8 bit) and
+a clock of rounding (1/16 bit at 16 clocks a bit), that leaves less than
+1/100 bit to the fold of the Bi-phase detector at 1/4 bit, which the phase's
+own jitter-driven wander crosses; past the fold a transition pulls the wrong
+way and moves ``f`` by Ki x 1/4 bit (at ki 5 as much as the clamp), and the
+NCO slips half a bit. For the NRZ codes the same wander drifts a run without
+transitions by 2 % a bit.
 
 So in lock the integral shift is held at ``ceil((kp + 13) / 2)`` or above:
 with Ki <= 2^(1-k) that keeps Ki / sqrt(Kp), and with it sigma_F, at or
@@ -465,17 +472,20 @@ ki 7 (as 8):
 ==========  ==============  ==========================  ===============
 kp          floor in lock   recommended ki              changed in lock
 ==========  ==============  ==========================  ===============
-1           7               (below the range)           ki < 7
+1           7               (kp outside 2 to 5)         ki < 7
 2           8               5 to 8                      5, 6, 7
 3           8               7 to 10                     7
 4           9               9 to 12                     none
 5           9               11 to 14                    none
-6 to 15     10 to 14        (above the range)           ki < floor
+6 to 15     10 to 14        (kp outside 2 to 5)         ki < floor
 ==========  ==============  ==========================  ===============
 
-The floor and ``L`` are added in ``bs_config`` from the sampled ``kp`` and
-``ki``, capped at 31 like the acquiring shift, and follow each sample by one
-clock; the loop filter selects between the two by ``stat_lock``.
+``max(ki, floor) + L`` is formed in ``bs_config`` from the sampled ``kp`` and
+``ki``, capped at 31 like the acquiring shift, and follows each sample by one
+clock; the loop filter selects between the two by ``stat_lock``. At kp 14 and
+15 below inc 2^14 (L = 18) the cap leaves the in-lock shift at 31, one below
+floor + L, and Ki / sqrt(Kp) up to 1.4 (kp 14) and 2 (kp 15) times the
+bound: outside the recommended range.
 
 Bit decision
 ============

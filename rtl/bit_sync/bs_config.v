@@ -121,7 +121,7 @@ module bs_config (
       end
       // Follows the sampled increment one clock later, off the port timing path:
       // only the update of a transition captured four edges before a sampling
-      // edge, made after the clear, meets the old shift: one integrator step.
+      // edge, made after the clear, meets the old acquiring shift: one integrator step.
       cf_ki_eff_q <= cf_ki_sum_c[BS_SHIFT_W] ? BS_SHIFT_MAX : cf_ki_sum_c[BS_SHIFT_W-1:0];
       cf_ki_lock_q <= cf_ki_lock_sum_c[BS_SHIFT_W] ? BS_SHIFT_MAX :
           cf_ki_lock_sum_c[BS_SHIFT_W-1:0];

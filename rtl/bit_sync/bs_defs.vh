@@ -29,7 +29,7 @@ localparam integer BS_GAIN_W = 4;
 localparam integer BS_SHIFT_W = 5;
 localparam [BS_SHIFT_W-1:0] BS_SHIFT_MAX = 5'd31;
 localparam [BS_GAIN_W-1:0] BS_KP_MIN = 4'd1;
-// In lock the integral shift is at least (kp + 14) >> 1, ceil(kp/2 + 6.5): Ki <= 2^(1-ki) then
+// In lock the integral shift k is at least (kp + 14) >> 1, ceil(kp/2 + 6.5): Ki <= 2^(1-k) then
 // keeps Ki/sqrt(Kp), to which the frequency term's jitter-driven wander is proportional, within
 // the defaults' 2^-7/sqrt(2^-3).
 localparam [BS_SHIFT_W-1:0] BS_KI_LOCK_BASE = 5'd14;

@@ -1,9 +1,8 @@
 // bs_loop_filter.v: PCM bit synchronizer phase detector and loop filter.
-// The NCO phase at each transition is the phase error (folded onto the half bit
-// for Bi-phase); a proportional shift of it steps the phase once, an integral
-// shift of it moves the frequency term, which is clamped to the capture range;
-// in lock the integral shift is the sampled one held at its floor.
-// Each transition goes to the lock detector classed, with a coarse error sample.
+// The NCO phase at each transition is the phase error (folded onto the half bit for Bi-phase);
+// a proportional shift of it steps the phase once, an integral shift of it (in lock held at its
+// floor) moves the frequency term, clamped to the capture range. Each transition goes to the
+// lock detector classed, with a coarse error sample.
 
 module bs_loop_filter (
     input  wire        clk,
