@@ -1281,6 +1281,21 @@ cover point                         what it shows
                                     window all in phase with its error sum within the
                                     limit, past the pull-in span; unlock count 0 keeps
                                     lock through a window below the lock count
+``cp_ki_floor_in_lock``             in lock, an integral update with the floor above
+                                    ki: ``f`` moved by the in-lock shift, to another
+                                    value than the acquiring shift gives
+``cp_ki_at_floor_in_lock``          in lock, an integral update with ki at or above
+                                    the floor (the two shifts equal)
+``cp_ki_floor_from_lock_rise``      with the floor above ki, the W-th transition of
+                                    the window that gave lock updates ``f`` by the
+                                    acquiring shift, and the next update, the first
+                                    after the lock, by the in-lock shift
+``cp_ki_acquiring_after_lock``      with the floor above ki, the first update after
+                                    ``stat_lock`` falls (a restart in lock, a loss by
+                                    the unlock count or a dropout): ``f`` moved by the
+                                    acquiring shift
+``cp_ki_lock_shift_cap``            in lock, an integral update with max(ki, floor) +
+                                    L above 31: the shift taken at its cap of 31
 ==================================  ====================================================
 
 Formal

@@ -77,6 +77,28 @@ module bs_cover (
   localparam logic [3:0] KP_RECOMMENDED_MAX = 4'd5;
   // The pull-in span: the first 32 transitions counted after an acquisition restart.
   localparam logic [5:0] PULLIN_TRANSITIONS = 6'd32;
+  // In lock the integral shift is at least ceil((kp + 13) / 2); both shifts are capped at 31.
+  localparam integer KI_FLOOR_BASE = 13;
+  localparam integer SHIFT_CAP = 31;
+  // The frequency term's clamp: +-inc/64.
+  localparam integer FREQ_LIMIT_SHIFT = 6;
+
+  // L: the leading zeros of the sampled increment (2^L < 2^32/inc <= 2^(L+1)).
+  function automatic int lead_zeros(logic [31:0] value);
+    lead_zeros = 32;
+    for (int i = 0; i < 32; i++) if (value[i]) lead_zeros = 31 - i;
+  endfunction
+
+  // f := clamp(f + step, inc/64), the step the shifted ~e.
+  function automatic logic [31:0] freq_next(logic [31:0] freq, logic [31:0] step, logic [31:0] inc);
+    longint sum;
+    longint limit;
+    sum   = longint'($signed(freq)) + longint'($signed(step));
+    limit = longint'({32'd0, inc >> FREQ_LIMIT_SHIFT});
+    if (sum > limit) sum = limit;
+    else if (sum < -limit) sum = -limit;
+    freq_next = 32'(sum);
+  endfunction
 
   logic [CFG_W-1:0] cv_cfg;
   logic [      8:0] cv_window;
@@ -196,6 +218,42 @@ module bs_cover (
   logic [      3:0] cv_count_edges_q;
   logic             cv_rst_prev_q;
   logic             cv_lock_at_q;  // stat_lock at the last edge out of reset
+  // Integral shift: k + L, k = ki acquiring and max(ki, ceil((kp + 13) / 2)) in lock, capped at 31,
+  // following the sampled configuration by one clock; the shift clock (cv_tr_q, the clock after
+  // E+4) picks one by stat_lock. Each transition's update is followed to the frequency term: its
+  // shift clock, the clock after it (the update, f from then), the clock that shows the new f.
+  logic [      3:0] cv_ki_q;  // cfg_ki_shift at the last sampling edge
+  int               cv_lead_zeros;  // L, the leading zeros of the sampled increment
+  int               cv_ki_floor;  // ceil((kp + 13) / 2) of the sampled kp
+  int               cv_ki_locked;  // max(ki, floor)
+  int               cv_acq_sum;  // ki + L, before the cap
+  int               cv_lock_sum;  // max(ki, floor) + L, before the cap
+  logic [      4:0] cv_acq_shift_q;  // the shifts of the configuration one clock before
+  logic [      4:0] cv_lock_shift_q;
+  logic             cv_floor_above_q;  // ... its floor above ki, ki + L below 31: they differ
+  logic             cv_ki_at_floor_q;  // ... its ki at or above the floor: the two shifts equal
+  logic             cv_lock_capped_q;  // ... its max(ki, floor) + L above 31: the cap holds it
+  logic [     31:0] cv_int_err_q;  // e of the transition in cv_tr_q
+  logic [     31:0] cv_acq_step;  // ~e >>> k + L, acquiring, this shift clock
+  logic [     31:0] cv_lock_step;  // ... in lock
+  logic             cv_sh_q;  // a shift clock at the last edge, no restart in it
+  logic             cv_sh_locked_q;  // ... stat_lock in it: the in-lock shift taken
+  logic [     31:0] cv_sh_step_q;  // ... the step of the shift taken
+  logic [     31:0] cv_sh_other_q;  // ... the step of the other shift
+  logic             cv_sh_above_q;  // ... the configuration's flags there
+  logic             cv_sh_at_floor_q;
+  logic             cv_sh_capped_q;
+  logic             cv_up_done_q;  // an update at the last edge (no restart in either clock)
+  logic             cv_up_locked_q;
+  logic [     31:0] cv_up_freq_q;  // ... f as the shift taken gives it, clamped to +-inc/64
+  logic [     31:0] cv_up_other_q;  // ... f as the other shift would have given it
+  logic             cv_up_above_q;
+  logic             cv_up_at_floor_q;
+  logic             cv_up_capped_q;
+  logic             cv_up_seen;  // this clock shows the new f of an update, as the rule gives it
+  logic             cv_up_moved;  // ... and the other shift would have given another f
+  logic             cv_wth_acq_q;  // lock rose with the W-th's update made by the acquiring shift
+  logic             cv_left_lock_q;  // stat_lock fell, and no update since
 
   assign cv_cfg = {
     cfg_line_code,
@@ -278,6 +336,17 @@ module bs_cover (
   // Bi-phase-L's transitions sit on every mid-cell, so its dropout counts wraps; every other
   // code's lie on boundaries (all of them for -M and -S), so it counts mid events.
   assign cv_count_event = (cf_code == BIPHL) ? nc_wrap : nc_mid;
+  // The two integral shifts of the sampled configuration, and the steps this clock's shifts give;
+  // ceil(x / 2) is (x + 1) / 2. A point takes an update only when f shows what the rule gives.
+  assign cv_lead_zeros = lead_zeros(cf_inc);
+  assign cv_ki_floor = (int'(cf_kp_shift) + KI_FLOOR_BASE + 1) / 2;
+  assign cv_ki_locked = (int'(cv_ki_q) > cv_ki_floor) ? int'(cv_ki_q) : cv_ki_floor;
+  assign cv_acq_sum = int'(cv_ki_q) + cv_lead_zeros;
+  assign cv_lock_sum = cv_ki_locked + cv_lead_zeros;
+  assign cv_acq_step = 32'($signed(~cv_int_err_q) >>> cv_acq_shift_q);
+  assign cv_lock_step = 32'($signed(~cv_int_err_q) >>> cv_lock_shift_q);
+  assign cv_up_seen = rs_rst_n && cv_up_done_q && stat_freq_offset == cv_up_freq_q;
+  assign cv_up_moved = cv_up_freq_q != cv_up_other_q;
 
   initial begin
     cv_fast_codes_q  = '0;
@@ -354,6 +423,29 @@ module bs_cover (
       cv_h2_lock_q        <= 1'b0;
       cv_excluded_q       <= 1'b0;
       cv_band_decides_q   <= 1'b0;
+      cv_ki_q             <= '0;
+      cv_acq_shift_q      <= '0;
+      cv_lock_shift_q     <= '0;
+      cv_floor_above_q    <= 1'b0;
+      cv_ki_at_floor_q    <= 1'b0;
+      cv_lock_capped_q    <= 1'b0;
+      cv_int_err_q        <= '0;
+      cv_sh_q             <= 1'b0;
+      cv_sh_locked_q      <= 1'b0;
+      cv_sh_step_q        <= '0;
+      cv_sh_other_q       <= '0;
+      cv_sh_above_q       <= 1'b0;
+      cv_sh_at_floor_q    <= 1'b0;
+      cv_sh_capped_q      <= 1'b0;
+      cv_up_done_q        <= 1'b0;
+      cv_up_locked_q      <= 1'b0;
+      cv_up_freq_q        <= '0;
+      cv_up_other_q       <= '0;
+      cv_up_above_q       <= 1'b0;
+      cv_up_at_floor_q    <= 1'b0;
+      cv_up_capped_q      <= 1'b0;
+      cv_wth_acq_q        <= 1'b0;
+      cv_left_lock_q      <= 1'b0;
     end else begin
       cv_up_q           <= 1'b1;
       cv_lock_prev_q    <= stat_lock;
@@ -492,8 +584,46 @@ module bs_cover (
       cv_unproven_lock_q <= cv_judge && cf_biphase && stat_lock && cv_unproven &&
           lk_win_inphase_q >= cf_unlock_count;
       cv_poor_judge_q <= cv_judge && stat_lock && lk_win_inphase_q < cf_unlock_count;
+      // Integral updates. The shifts follow the sampled configuration by one clock, so that an
+      // update whose shift clock is a sampling edge's next takes the configuration before it.
+      cv_acq_shift_q <= (cv_acq_sum > SHIFT_CAP) ? 5'(SHIFT_CAP) : 5'(cv_acq_sum);
+      cv_lock_shift_q <= (cv_lock_sum > SHIFT_CAP) ? 5'(SHIFT_CAP) : 5'(cv_lock_sum);
+      cv_floor_above_q <= cv_ki_floor > int'(cv_ki_q) && cv_acq_sum < SHIFT_CAP;
+      cv_ki_at_floor_q <= int'(cv_ki_q) >= cv_ki_floor;
+      cv_lock_capped_q <= cv_lock_sum > SHIFT_CAP;
+      if (li_edge) cv_int_err_q <= cf_biphase ? {nc_phase[30], nc_phase[30:0]} : nc_phase;
+      // A restart in the shift clock loses the update, one in the clock after clears f instead.
+      // The stages load only with a transition in them (fewer evaluations per clock).
+      cv_sh_q      <= cv_tr_q && !lk_restart;
+      cv_up_done_q <= cv_sh_q && !lk_restart;
+      if (cv_tr_q) begin
+        cv_sh_locked_q   <= stat_lock;
+        cv_sh_step_q     <= stat_lock ? cv_lock_step : cv_acq_step;
+        cv_sh_other_q    <= stat_lock ? cv_acq_step : cv_lock_step;
+        cv_sh_above_q    <= cv_floor_above_q;
+        cv_sh_at_floor_q <= cv_ki_at_floor_q;
+        cv_sh_capped_q   <= cv_lock_capped_q;
+      end
+      if (cv_sh_q) begin
+        cv_up_locked_q   <= cv_sh_locked_q;
+        cv_up_freq_q     <= freq_next(stat_freq_offset, cv_sh_step_q, cf_inc);
+        cv_up_other_q    <= freq_next(stat_freq_offset, cv_sh_other_q, cf_inc);
+        cv_up_above_q    <= cv_sh_above_q;
+        cv_up_at_floor_q <= cv_sh_at_floor_q;
+        cv_up_capped_q   <= cv_sh_capped_q;
+      end
+      // Lock rises at the W-th transition's E+6, the clock that shows its update: that update
+      // took the acquiring shift, and the next one made is the first in lock.
+      if (cv_lock_rise && cv_up_seen && !cv_up_locked_q && cv_up_above_q && cv_up_moved)
+        cv_wth_acq_q <= 1'b1;
+      else if (cv_up_done_q || !stat_lock) cv_wth_acq_q <= 1'b0;
+      // stat_lock falls at a restart in lock and at a loss (by the unlock count or a dropout);
+      // every update made from then takes the acquiring shift.
+      if (cv_up_q && cv_lock_prev_q && !stat_lock) cv_left_lock_q <= 1'b1;
+      else if (cv_up_done_q || stat_lock) cv_left_lock_q <= 1'b0;
       if (lk_restart) begin
         cv_cfg_q            <= cv_cfg;
+        cv_ki_q             <= cfg_ki_shift;
         cv_code7_q          <= cfg_line_code == RESERVED;
         cv_line_seen_q      <= 1'b0;
         cv_flipped_q        <= 1'b0;
@@ -745,5 +875,32 @@ module bs_cover (
   // Cover point: lock and unlock counts at their edges (0 and above W).
   cp_count_edges :
   cover property (@(posedge clk) &cv_count_edges_q);
+
+  // Cover point: in lock, an integral update with the floor above ki: f moved by the in-lock
+  // shift, to another value than the acquiring shift would have given.
+  cp_ki_floor_in_lock :
+  cover property (@(posedge clk) cv_up_seen && cv_up_locked_q && cv_up_above_q && cv_up_moved);
+
+  // Cover point: in lock, an integral update with ki at or above the floor: the two shifts equal.
+  cp_ki_at_floor_in_lock :
+  cover property (@(posedge clk) cv_up_seen && cv_up_locked_q && cv_up_at_floor_q);
+
+  // Cover point: with the floor above ki, the W-th transition of the window that gave lock
+  // updated f by the acquiring shift, and the next update, the first after lock rose, by the
+  // in-lock shift.
+  cp_ki_floor_from_lock_rise :
+  cover property (@(posedge clk) cv_wth_acq_q && cv_up_seen && cv_up_locked_q && cv_up_above_q &&
+      cv_up_moved);
+
+  // Cover point: the first update after stat_lock fell (a restart in lock, a loss by the unlock
+  // count or by dropout) with the floor above ki: f moved by the acquiring shift again.
+  cp_ki_acquiring_after_lock :
+  cover property (@(posedge clk) cv_left_lock_q && cv_up_seen && !cv_up_locked_q &&
+      cv_up_above_q && cv_up_moved);
+
+  // Cover point: in lock, an integral update with max(ki, floor) + L above 31: the shift taken at
+  // its cap of 31.
+  cp_ki_lock_shift_cap :
+  cover property (@(posedge clk) cv_up_seen && cv_up_locked_q && cv_up_capped_q);
 
 endmodule
