@@ -441,14 +441,15 @@ gls BLOCK=payload` on the synthesized netlist of the same RTL (`GLS_NETLIST`,
   with the macro's model): `pl_gls_reset` and `pl_basic` pass (`pl_basic` again with the bench's
   job queue model, 217 s).
 
-## Bit synchronizer, release 1.0.2
+## Bit synchronizer, release 1.0.3
 
 The ground side's bit synchronizer: it recovers the bit timing of a raw line level (`line_in`,
 asynchronous, through `wp_sync_bit` and a three-sample majority filter) with a second-order
 digital loop: a 32-bit NCO, a phase detector that reads the NCO phase at each transition
 (folded onto the half bit for Bi-phase), proportional and integral terms as shifts (the
-integral shift normalized to the rate), the frequency term clamped to +-1/64 of the programmed
-rate. Each bit is decided by integrate and dump over its cell (for Bi-phase over the middle half
+integral shift normalized to the rate and, in lock, held at a floor per kp so that edge jitter
+cannot swing the frequency term across its range), the frequency term clamped to +-1/64 of the
+programmed rate. Each bit is decided by integrate and dump over its cell (for Bi-phase over the middle half
 of each half cell, taken at the middle of each clock, each decision straddling the transition the
 code always has); the Bi-phase half-bit ambiguity is resolved from the half that always carries a
 transition, proven or found half a bit off only by a lead of W/4 transitions that the window's
@@ -474,9 +475,11 @@ NRZ-L), `cfg_nco_inc` (rate = f_clk x inc / 2^32), `cfg_kp_shift`, `cfg_ki_shift
 `out_strobe`, `out_bit`, `out_clk`, `out_data`; status `stat_lock`, `stat_lock_losses`,
 `stat_freq_offset` (the loop's frequency term, the measured offset).
 
-Release 1.0.2 (release 1.0.1 with its lock rule, at the defaults and at every recommended
-gain, its half-bit evidence and its Bi-phase bit decision mended; release 1.0.1 had mended the dropout count, the half-bit proof, the NCO's flip
-rule and the port checker's strobe-interval bound) contains the units of
+Release 1.0.3 (release 1.0.2 with the integral shift held at a floor in lock, so that the
+recommended gains of kp 2 keep the jitter target; release 1.0.2 had mended its lock rule, at the
+defaults and at every recommended gain, its half-bit evidence and its Bi-phase bit decision, and
+release 1.0.1 the dropout count, the half-bit proof, the NCO's flip rule and the port checker's
+strobe-interval bound) contains the units of
 `rtl/bit_sync/bit_sync.f` (line input, configuration, loop filter, NCO, integrate and dump,
 decoder, lock detector, the top level and the shared `wp_reset_sync`, `wp_sync_bit` and
 `wp_derandomizer`), the specification, the tests, the formal harnesses of `formal/bit_sync/`,
@@ -487,12 +490,13 @@ not show.
 
 Figures (targets of the specification's test plan; each test fails when its target is missed):
 
-- `make test BLOCK=bit_sync`: 61 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
+- `make test BLOCK=bit_sync`: 69 runs, all passing: `bs_codes`, `bs_rates`, `bs_offset`,
   `bs_acquire`, `bs_jitter`, `bs_glitch`, `bs_long_run`, `bs_dropout`, `bs_ambiguity`,
   `bs_outclk`, `bs_restart`, `bs_reset`, `bs_config`, `bs_counters`, `bs_lock_edges`,
   `bs_freq_clamp`, `bs_low_clamp`, `bs_dropout_idle`, `bs_config_edges`, `bs_dropout_margin`,
   `bs_ambiguity_stray`, `bs_flip_edges`, `bs_rate_restart`, `bs_settled_lock`,
-  `bs_biphase_margin`, `bs_kp_steps`, `bs_wide_window`, `bs_gls_reset` and the lock detector's
+  `bs_biphase_margin`, `bs_kp_steps`, `bs_wide_window`, `bs_gain_jitter` (and its kp-2 runs
+  `bs_gain_jitter_ki5`, `_ki6`, `_ki7`), `bs_gls_reset` and the lock detector's
   unit tests `bs_lock_limits` and `bs_lock_random` in Icarus and Verilator (the Icarus runs
   shorter, each printing what it leaves out), `bs_xinit` from random initial state. A line generator in its own time base
   (real-valued bit period, asynchronous to `clk`, rate offset and steps, jitter, one-clock
@@ -500,6 +504,13 @@ Figures (targets of the specification's test plan; each test fails when its targ
   seven codes, its own randomizer) gives the expected bits; a scoreboard aligns once after lock
   and checks every bit, counting errors and slips, and a timed monitor matches each strobe in
   lock to the bit due at its time.
+- The in-lock integral floor, in Verilator: `bs_gain_jitter` and its kp-2 runs, every
+  recommended (kp, ki), every code at its fastest rate, +-1 % (kp 2 also +0.58 % and on the
+  rate), +-1/8 bit of jitter, one acquisition a group then 40,000 bits in lock at kp 2 and 5,000
+  elsewhere: 4,269,898 strobes in lock matched by their time, 0 wrong, 0 repeated or skipped, 0
+  losses; worst lock 1,592.1 bit times (kp 5, ki 14; lock times are printed, not failed). On the
+  RTL before the floor `bs_gain_jitter_ki5` fails: 351 wrong bits and 7 losses in 7 of its 28
+  groups, and whole-bit slips without a loss in NRZ-M and RNRZ-L at +1 %.
 - The mended lock rule and bit decision, in Verilator (each test also fails on the RTL before
   its mend, built without the bound checkers; the counts are in the commit messages): `bs_settled_lock`, 31,000 acquisitions from a restart (Bi-phase-M and -S at
   f_clk/16, RNRZ-L at f_clk/8, the line 1 % fast and slow, +-1/8 bit of jitter, a Bi-phase start
@@ -541,8 +552,8 @@ Figures (targets of the specification's test plan; each test fails when its targ
   the payload, its line alone through the bit synchronizer and the frame synchronizer, the
   packet parser and the expander: every recovered count within its code's step (7 rounds,
   896 counts).
-- `make coverage BLOCK=bit_sync`: 43/43 lines (100 %), 86/88 branches (97.7 %) of its own RTL,
-  49 of 49 cover points (the specification's "Cover points"); not reached: the integrate sums'
+- `make coverage BLOCK=bit_sync`: 43/43 lines (100 %), 92/94 branches (97.9 %) of its own RTL,
+  54 of 54 cover points (the specification's "Cover points"); not reached: the integrate sums'
   two saturation branches (known issues).
 - `make formal BLOCK=bit_sync`: six harnesses cut at unit boundaries (line input,
   configuration, lock detector, loop filter, NCO, outputs), every prove task proved unbounded
@@ -555,16 +566,16 @@ Figures (targets of the specification's test plan; each test fails when its targ
   the table's header, carried to the mended RTL's lines), 26 killed by their tests (24 in
   Icarus; M05 in Verilator by the port checker's `a_flip`, M15 by the loop checker's
   `a_cfg_biphase`), 3 proved equivalent by `eqy` (M10, M18, M29), 1 waived (M14; see the known
-  issues); and 20 hand-made faults of the lock rule, the error sample, the counted band and the
-  bit decisions (`tests/bit_sync/mutants/handmade.tsv`), all 20 killed: the 12 of the lock rule by
-  the unit test `bs_lock_limits` (Icarus), 5 by other tests' own checks, 3 only by the loop
-  checker (known issues).
+  issues); and 30 hand-made faults of the lock rule, the error sample, the counted band, the
+  bit decisions and the integral shift in lock (`tests/bit_sync/mutants/handmade.tsv`), all 30
+  killed: the 12 of the lock rule by the unit test `bs_lock_limits` (Icarus), 8 by other tests'
+  own checks, 10 by the loop checker in Verilator (known issues).
 - `make pnr BLOCK=bit_sync` on the released RTL (IHP SG13G2, 20 ns clock, input and output
-  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 22
-  minutes on 4 cores beside other simulations): 5,607 synthesized cells; worst setup slack
-  +9.672 ns (slow) and +12.131 ns (fast), worst hold slack +0.305 ns (slow) and +0.130 ns
-  (fast), 148 hold buffers; 0 of 5,654 signal nets unrouted, 0 violations in the router's DRC
-  report (its own checker on the final database prints 2 markers, not judged); `bs_gls_reset`
+  delays of 6 ns for setup and 0 ns for hold, hold repaired to a 0.1 ns margin, 420 um die; 61
+  minutes on 4 cores beside other simulations): 5,596 synthesized cells; worst setup slack
+  +9.993 ns (slow) and +12.273 ns (fast), worst hold slack +0.303 ns (slow) and +0.128 ns
+  (fast), 140 hold buffers; 0 of 5,623 signal nets unrouted, 0 violations in the router's DRC
+  report (its own checker on the final database prints 0 markers, not judged); `bs_gls_reset`
   and `bs_reset` pass on the synthesized netlist (`make gls BLOCK=bit_sync`, run by `make pnr`).
 
 ## Shared wrappers
@@ -898,7 +909,8 @@ port rules of its specification.
 - counter bank: the shortest timer interval that never overruns with grant every cycle is W + 2
   clocks (W words in the dump); worked out from the timing, no test measures it.
 - every block: `make mutants` kills in Icarus only, so it does not exercise the bound checkers,
-  except the bit synchronizer's M05 and M15 (Verilator); the `eqy` proofs run the units or the block at
+  except the bit synchronizer's M05 and M15 and its hand-made H11, H19 to H23, H25, H27, H28 and
+  H30 (Verilator); the `eqy` proofs run the units or the block at
   the parameters of each configuration (counter bank `NUM_CH` = 2, `ADDR_W` = 3).
 - all blocks: the prove tasks left on abc pdr (sby runs it with ABC's anytime schedule, whose
   time slices follow the wall clock) converge at a speed that depends on the machine's load;
@@ -1167,7 +1179,7 @@ port rules of its specification.
 - bit synchronizer: `bs_settled_lock` shows no failure of release 1.0.1 in its RNRZ-L groups (0 of
   20,000; no stimulus lever was found for them), and its Icarus share (a twentieth) is too short
   to show the released rule's failure reliably (1 of 1,550 at the fixed seed).
-- bit synchronizer: of the twenty hand-made faults, the twelve of the lock rule fail the lock
+- bit synchronizer: of the first twenty hand-made faults, the twelve of the lock rule fail the lock
   detector's unit test (`bs_lock_limits`, its own model), but at the top level five of them (the
   mean limit dropped, its lower side dropped, the Bi-phase limit at the NRZ figure, either
   half-bit bound dropped) pass the Icarus runs tried on them (`bs_settled_lock`,
@@ -1178,6 +1190,23 @@ port rules of its specification.
   killed only by the loop checker. No top-level test puts a window's error sum at exactly its limit (the unit test and the
   lock harness do). The mutation campaign's 120 s limit is shorter than `bs_settled_lock`'s runs,
   so no row names it.
+- bit synchronizer: of the ten hand-made faults of the in-lock integral shift (H21 to H30), three
+  (the floor from ki, the floor not halved, the shift without L) fail `bs_offset`'s own checks in
+  Icarus; the other seven are killed in `make mutants` by the loop checker's `a_cfg_ki_lock` or
+  `a_ki_shift_taken`, which restate "Loop filter". With those assertions off, the floor dropped,
+  the selection inverted and max taken as min fail `bs_gain_jitter_ki5`'s own checks (351 wrong
+  bits, 7 losses), but only at the end of a full run (62 to 72 s on a quiet machine, past the
+  120 s limit under load), and its Icarus run passes on all three; the floor alone and the cap at
+  31 dropped fail `bs_config_edges`. The in-lock shift used while acquiring too (H23) and the
+  floor rounded down, 7 at kp 2 (H25), pass every test tried and are killed only by the checker.
+- bit synchronizer: the integral shift in lock is seen at work only where ki is below its floor,
+  which no test at the defaults is; `bs_kp_steps`, `bs_rate_restart` and the `bs_gain_jitter`
+  runs are. The first update after `stat_lock` falls with the floor above ki
+  (`cp_ki_acquiring_after_lock`) is reached only through `restart` in lock, never through a loss
+  or a dropout, and the cap at 31 only with ki above the floor (`bs_config_edges`). The loop
+  checker's `a_ki_shift_taken` reads the loop filter's selected shift (`lf_ki_sel_c`) by
+  hierarchical name through the bind file; without it, a select a clock late would show only at
+  a restart or dropout with a transition in that clock.
 - bit synchronizer: `tb_bs_lock`'s Verilator build is the project's longest: 913 s in the CI
   run of b99a8e2 (33 MB of C++: Verilator inlines each task call of its directed cases) and 427
   s in that of 603b6f2, whose two-window cases are built from one planned loop (its older sections
@@ -1196,10 +1225,6 @@ port rules of its specification.
   reach the 600 s wall-clock limit before their cycle watchdogs at Icarus's speed here (about
   20,000 clocks a second), so a hang there fails `make test` as a time-out and is no kill in
   `make mutants`.
-- bit synchronizer: at kp 2 / ki 6 (inside the recommended range) a probe at 16 clocks a bit,
-  +0.58 % and 1/8 bit of jitter lost lock 2 to 3 times per 10^6 locked bits per Bi-phase code,
-  the frequency term swinging to its clamp and the loop slipping half a bit; the jitter target
-  is stated and tested (`bs_jitter`) at the defaults only, where the same probe lost none.
 - bit synchronizer: `a_strobe_rate` is loose by construction: it allows the frequency term's
   full clamp, so a loop without its frequency term passes it (the loop checker's `a_phase` and
   `bs_offset` catch that; `bs_codes`, `bs_rates`, `bs_acquire` and `bs_freq_clamp` alone do not),
