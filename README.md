@@ -609,17 +609,15 @@ blocks it does not run, with the reason; `BLOCK=<name>` runs one block, and an u
     make pnr               # release flow only, not per landing; needs FLOW_HOME, PDK_ROOT
     make clean
 
-`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit b99a8e2, on the 8-core machine
-with one other simulation job beside it: 22.2 minutes wall; lint, elab, formal (26 harnesses,
-every prove task proved unbounded, and the formatter's `open` task bounded to depth 80, as
-listed), mutants (seven tables and the hand-made faults, each passing) and coverage (every
-block) pass; `299 passed, 0 failed` (compressor 30, counter bank 50, expander 19, formatter 27,
-frame synchronizer 45, payload 40, bit synchronizer 61, system 8, common 19). The longest runs:
-`verilator:bs_rates` 298 s, `verilator:bs_settled_lock` 269 s, `verilator:bs_counters` 227 s;
-the longest build `tb_bs_lock` in Verilator, 913 s; the longest formal jobs `bs_formal_lock` 51 s
-and `ff_formal_top` 49 s. Run again on commit 603b6f2 (the unit bench's faster-building
-version): rc 0, `299 passed, 0 failed`, `tb_bs_lock`'s Verilator build 427 s. The commits after
-it change the specification's test plan and this README. It was not timed on a 2-core machine.
+`.ci/run` (empty `HOME`, no `TERM`) on a fresh clone of commit 1668b9c, on the 8-core machine
+with nothing else running: 37.9 minutes wall; lint, elab, formal (26 harnesses, every prove task
+proved unbounded, and the formatter's `open` task bounded to depth 80, as listed), mutants (seven
+tables and the hand-made faults, each passing) and coverage (every block) pass; `307 passed, 0
+failed` (compressor 30, counter bank 50, expander 19, formatter 27, frame synchronizer 45,
+payload 40, bit synchronizer 69, system 8, common 19). The longest runs:
+`verilator:bs_settled_lock` 420 s, `verilator:bs_rates` 406 s, `verilator:bs_counters` 312 s
+(the run limit is 600 s); the longest formal jobs `ff_formal_top` 91 s and `bs_formal_lock` 63 s.
+The commit after it changes only this README. It was not timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
@@ -1199,6 +1197,11 @@ port rules of its specification.
   120 s limit under load), and its Icarus run passes on all three; the floor alone and the cap at
   31 dropped fail `bs_config_edges`. The in-lock shift used while acquiring too (H23) and the
   floor rounded down, 7 at kp 2 (H25), pass every test tried and are killed only by the checker.
+- bit synchronizer: the longest runs sit closer to the 600 s run limit than before: in the last
+  CI run `verilator:bs_settled_lock` took 420 s and `verilator:bs_rates` 406 s (269 s and 298 s in
+  the one before, which had 8 fewer runs and no cover points of the in-lock shift, about 5 to 7 %
+  of a Verilator run); beside other work on the machine `bs_settled_lock` took up to 565 s and
+  `bs_rates` timed out once.
 - bit synchronizer: the integral shift in lock is seen at work only where ki is below its floor,
   which no test at the defaults is; `bs_kp_steps`, `bs_rate_restart` and the `bs_gain_jitter`
   runs are. The first update after `stat_lock` falls with the floor above ki
