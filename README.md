@@ -15,7 +15,7 @@ uses three blocks through their top modules and file lists).
 | formatter | `fast_frame_formatter` | telemetry minor frames (sync, ID, data or fill) serialized in seven line codes | `doc/formatter.rst` | release 1.0 |
 | frame synchronizer | `pcm_frame_sync` | ground side: finds and holds minor-frame lock in a serial PCM stream, delivers each frame's words | `doc/frame_sync.rst` | release 1.0 |
 | payload subsystem | `fast_payload` | counter bank, accumulation memory on an SRAM macro, compressor, packetizer, code FIFO and formatter on one clock: pulses in, telemetry line out | `doc/payload.rst` | first version, layout open |
-| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.2 |
+| bit synchronizer | `pcm_bit_sync` | ground side: recovers the bit clock from the line alone, decodes seven line codes, regenerated bit clock and data | `doc/bit_sync.rst` | release 1.0.3 |
 | shared wrappers | -- | reset and bit synchronizers, stream slice, 1R1W and one-port RAMs, RNRZ-L randomizer and derandomizer | `doc/common.rst` | used by the blocks |
 
 "Release 1.0" means: all the block's features, its specification, RTL, lint and elab clean,
