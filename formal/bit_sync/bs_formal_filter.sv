@@ -126,6 +126,7 @@ module bs_formal_filter (
   reg  [ 3:0] fv_ki_q;
   reg  [ 4:0] fv_ki_before_q;
   reg  [ 4:0] fv_ki_lock_before_q;
+  reg  [ 5:0] fv_lead_zeros;
   reg  [ 5:0] fv_ki_sum;
   reg  [ 5:0] fv_ki_lock_sum;
   wire [ 4:0] fv_kp_plus_13;
@@ -135,11 +136,13 @@ module bs_formal_filter (
   wire [ 4:0] fv_ki_taken;
   wire [ 4:0] fv_ki_not_taken;
 
+  // L, the leading zeros of the sampled increment, once for both shifts.
   always @(*) begin
-    fv_ki_sum = {2'b00, fv_ki_q};
+    fv_lead_zeros = 6'd0;
     for (int i = 0; i < 32; i++) begin
-      if (cf_inc[i]) fv_ki_sum = {2'b00, fv_ki_q} + 6'd31 - 6'(i);
+      if (cf_inc[i]) fv_lead_zeros = 6'd31 - 6'(i);
     end
+    fv_ki_sum = {2'b00, fv_ki_q} + fv_lead_zeros;
     if (fv_ki_sum > 6'd31) fv_ki_sum = 6'd31;
   end
 
@@ -147,10 +150,7 @@ module bs_formal_filter (
   assign fv_ki_floor   = fv_kp_plus_13 / 5'd2 + {4'd0, fv_kp_plus_13[0]};
   assign fv_ki_locked  = ({1'b0, fv_ki_q} >= fv_ki_floor) ? {1'b0, fv_ki_q} : fv_ki_floor;
   always @(*) begin
-    fv_ki_lock_sum = {1'b0, fv_ki_locked};
-    for (int i = 0; i < 32; i++) begin
-      if (cf_inc[i]) fv_ki_lock_sum = {1'b0, fv_ki_locked} + 6'd31 - 6'(i);
-    end
+    fv_ki_lock_sum = {1'b0, fv_ki_locked} + fv_lead_zeros;
     if (fv_ki_lock_sum > 6'd31) fv_ki_lock_sum = 6'd31;
   end
   assign fv_ki_taken = lk_locked ? fv_ki_lock_before_q : fv_ki_before_q;
