@@ -617,7 +617,9 @@ failed` (compressor 30, counter bank 50, expander 19, formatter 27, frame synchr
 payload 40, bit synchronizer 69, system 8, common 19). The longest runs:
 `verilator:bs_settled_lock` 420 s, `verilator:bs_rates` 406 s, `verilator:bs_counters` 312 s
 (the run limit is 600 s); the longest formal jobs `ff_formal_top` 91 s and `bs_formal_lock` 63 s.
-The commits after it change only this README. It was not timed on a 2-core machine.
+The commits after it change this README and, in one, the loop filter's formal harness (the
+increment's leading zeros computed once; `make formal BLOCK=bit_sync` passed on it). It was not
+timed on a 2-core machine.
 
 - `make ci`: `lint`, `elab`, `formal`, `mutants`, `coverage` and every test run, as jobs of one
   make side by side; the `test` summary waits for all of them (GNU make 4.4's `.WAIT`), so its
